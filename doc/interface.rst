@@ -1,0 +1,632 @@
+.. ============================================================================
+.. interface.rst : Cornet-RFM interface specification
+.. ============================================================================
+
+==================================
+Cornet-RFM interface specification
+==================================
+
+1. Design
+=========
+
+Cornet-RFM decides when refresh, refresh-management (RFM) and victim-row
+refresh (VRR) commands are sent to the ranks of one DDR5 channel, and which
+banks the command scheduler must leave alone while they run. It watches every
+ACT the scheduler issues, keeps a rolling activation (RAA) count per bank,
+optionally tracks hot rows, and hands commands to the scheduler over one
+valid/ready port. The scheduler, command encoder, PHY, power manager and DRAM
+are outside the block.
+
+The block has one clock (``clk``, 480 MHz) and one synchronous active-low
+reset (``rst_n``). APB4 runs on the same clock and reset. The only
+asynchronous inputs are the self-refresh requests, which pass through a
+two-flop synchronizer.
+
+Two builds are made from the top module ``crn_rfm_engine`` through the
+parameter ``TRACKER_EN``. The base build (0) has refresh and RFM accounting.
+The tracker build (1) adds the hot-row tracker and VRR.
+
+The figures follow from the arithmetic of the reference article "DRAM refresh:
+temperature dependence of tREFI, per-bank refresh and the background of DDR5
+RFM" (sections 1 to 4). At 480 MHz a tREFI of 7.8 us is 3,744 cycles, 3.9 us
+is 1,872 cycles, and a tRFC of 350 ns is 168 cycles.
+
+1.1 Geometry
+------------
+
+The geometry is fixed by ``crn_pkg``.
+
+============================  =======  ===========================================
+Name                          Value    Meaning
+============================  =======  ===========================================
+NUM_RANKS                     4        ranks tracked
+BANK_GROUPS                   8        bank groups per rank
+BANKS_PER_GROUP               4        banks per bank group
+BANKS                         32       banks per rank, index = group * 4 + bank
+REFRESH_SETS                  4        same-bank sets per rank
+ROW_WIDTH                     18       row address bits
+TRACKER_ENTRIES               16       hot-row entries per bank (tracker build)
+ACT_LANES                     2        ACT monitor lanes
+============================  =======  ===========================================
+
+A bank set is the DDR5 same-bank set: bank address *s* in every bank group,
+which is banks *s*, *s* + 4, ... *s* + 28 of the rank. A flat bank index over
+all ranks is rank * 32 + bank, and this is the bit order of every 128-bit
+mask.
+
+1.2 Constants
+-------------
+
+The following constants are part of the specification.
+
+============================  =======  ===========================================
+Name                          Value    Meaning
+============================  =======  ===========================================
+T_URGENT_MAX                  48       cycles within which an urgent request
+                                       must be accepted
+TRK_ACT_SPACING               8        minimum cycles between two ACTs to one bank
+FRAC_BITS                     8        fractional bits of TREFI
+SLOTS_PER_ROUND               4        credit slots in one refresh round
+============================  =======  ===========================================
+
+1.3 Cycle convention
+--------------------
+
+"Cycle *t*" is the clock period whose closing rising edge samples the inputs
+of cycle *t*. A register written from inputs of cycle *t* shows its new value
+in cycle *t* + 1. Every output is driven from a register.
+
+2. Ports
+========
+
+The top-level ports are listed below. Every port is synchronous to ``clk``
+except ``sr_req``.
+
+=================  =====  =====  =========================================================
+Port               Dir    Width  Meaning
+=================  =====  =====  =========================================================
+clk                in     1      controller clock, 480 MHz
+rst_n              in     1      synchronous reset, active low
+act_valid          in     2      ACT on lane *l*
+act_rank           in     2x2    rank of the ACT on lane *l*
+act_bank           in     2x5    bank of the ACT on lane *l* (group * 4 + bank address)
+act_row            in     2x18   row of the ACT on lane *l*
+pending_banks      in     128    bank has work queued in the scheduler
+req_valid          out    1      command request valid
+req_ready          in     1      scheduler accepts the request
+req_urgent         out    1      request must be accepted within T_URGENT_MAX cycles
+req_cmd            out    3      command type (table 3)
+req_rank           out    2      target rank
+req_banks          out    32     target banks of the rank
+req_row            out    18     victim row (VRR only, zero otherwise)
+blocked            out    128    bank must not receive an ACT in this cycle
+rate_2x            in     4      per rank, 1 = 2x refresh rate (MR4 poll)
+sr_req             in     4      per rank, self-refresh request (asynchronous)
+sr_ack             out    4      per rank, self-refresh acknowledge
+psel               in     1      APB4 select
+penable            in     1      APB4 enable
+pwrite             in     1      APB4 write
+paddr              in     12     APB4 byte address
+pwdata             in     32     APB4 write data
+pstrb              in     4      APB4 write strobes
+pprot              in     3      APB4 protection (ignored)
+prdata             out    32     APB4 read data
+pready             out    1      APB4 ready
+pslverr            out    1      APB4 error
+irq                out    1      interrupt, level, OR of enabled sticky errors
+=================  =====  =====  =========================================================
+
+3. Command request port
+=======================
+
+3.1 Commands
+------------
+
+The following command types are sent on ``req_cmd``.
+
+======  ========  ==============================  ======================  ==========
+Code    Command   Target banks (``req_banks``)    Window                  RAA effect
+======  ========  ==============================  ======================  ==========
+0       REFab     all 32 banks                    TRFC_AB                 - REF_DEC
+1       REFsb     the 8 banks of one set          TRFC_SB                 - REF_DEC
+2       RFMab     all 32 banks                    TRFM_AB                 - RFM_DEC
+3       RFMsb     the 8 banks of one set          TRFM_SB                 - RFM_DEC
+4       VRR       one bank                        TVRR                    + 1
+======  ========  ==============================  ======================  ==========
+
+The handshake cycle (``req_valid`` and ``req_ready`` both high) is the cycle in
+which the scheduler puts the command on the DRAM bus. The scheduler must have
+closed the target banks before it asserts ``req_ready``. A VRR is executed by
+the scheduler as an activation and precharge of ``req_row`` in the target bank.
+These activations never appear on the ACT lanes.
+
+3.2 Handshake rules
+-------------------
+
+Once ``req_valid`` is high it stays high until the handshake. The payload
+(``req_cmd``, ``req_rank``, ``req_banks``, ``req_row``) is stable while the
+request waits, with two exceptions:
+
+* A waiting request with ``req_urgent`` low may be replaced by an urgent
+  request. The replaced command is not issued and stays pending inside the
+  engine.
+* A waiting request may turn urgent with its payload unchanged.
+
+``req_urgent`` never falls while a request waits. The scheduler must accept an
+urgent request no later than the T_URGENT_MAX-th cycle in which it is shown
+urgent. It may withhold a non-urgent request for as long as it likes. A request
+that is still waiting after T_URGENT_MAX urgent cycles raises URGENT_LATE
+(section 9) and stays valid.
+
+The engine can present a new request in the cycle after a handshake, so the
+port carries one command per cycle with ``req_ready`` held high. While
+``rst_n`` is low, and in the first cycle after it, ``req_valid`` is low.
+
+3.3 What the engine guarantees at the port
+------------------------------------------
+
+In every cycle in which ``req_valid`` is high:
+
+* No target bank is inside the window of a command handshaken earlier
+  (section 4.1).
+* The rank is in the ACTIVE or SETTLING state (section 7).
+* For a rank in per-bank refresh mode, a REFsb or RFMsb is never presented
+  while another set of the same rank is inside a REFsb, REFab, RFMsb or RFMab
+  window, and an RFMab is never presented.
+* Within one rank at most one refresh command is outstanding: a refresh
+  candidate is not presented again before its issue has been accounted.
+
+A command is issued at most once. The engine never presents a request whose
+deadline class it has not earned (section 6), so a request is urgent only when
+the scheduler has withheld the work it belongs to.
+
+4. Blocked mask
+===============
+
+``blocked`` is a registered 128-bit mask. The scheduler must not issue an ACT
+to a bank whose bit is high in that cycle. A bit is high for any of the
+following causes.
+
+========================  ===================================================================
+Cause                     Bank blocked
+========================  ===================================================================
+Timed window              from the cycle after the handshake through the end of the window
+Ceiling                   RAA count (plus a reserved VRR) at or above RAA_MMT
+Tracker hold              bank with a mitigation still pending when its next period ends
+Forced drain              banks of a forced refresh until its handshake
+Rank state                every bank of a rank that is not ACTIVE (section 7)
+Reset                     every bank while ``rst_n`` is low
+========================  ===================================================================
+
+4.1 Timed windows
+-----------------
+
+For a command handshaken in cycle *t* with window *W*, the target banks are
+blocked in cycles *t* + 1 through *t* + *W* - 1, and an ACT to them is legal
+again in cycle *t* + *W*. Cycle *t* itself is covered by the scheduler's rule
+that the target banks are closed. *W* is taken from the rank's active
+configuration in the handshake cycle, so a later register write does not
+change a window that is already open. A new window on a bank replaces the
+remaining part of an older one only if it ends later.
+
+4.2 Ceiling
+-----------
+
+A bank whose RAA count reaches RAA_MMT through an ACT in cycle *t* is blocked
+from cycle *t* + 1. Section 5 gives the count. A bank stays blocked while its
+count is at or above RAA_MMT, so a commit that lowers RAA_MMT below a live
+count blocks that bank in the cycle after the commit loads.
+
+4.3 Forced drain
+----------------
+
+When a rank is forced (section 6.3), the banks of its forced refresh are
+blocked from the cycle after the refresh becomes forced until the window of
+its handshake takes over. In all-bank mode these are all 32 banks of the rank,
+in per-bank mode the 8 banks of the chosen set. A rank therefore has at most
+one set draining and at most one other set in a window in per-bank mode, and
+at least 16 of its banks stay usable whatever the refresh state.
+
+5. ACT monitor and activation accounting
+========================================
+
+5.1 ACT lane rules
+------------------
+
+Each lane carries at most one ACT per cycle. A legal schedule obeys these
+rules:
+
+* At most one ACT per rank per cycle. DDR5 tRRD_S is 8 nCK, which is at least
+  one controller cycle at every speed up to DDR5-7680.
+* Two ACTs to one bank are at least TRK_ACT_SPACING cycles apart. DDR5 tRC is
+  about 22 cycles, so legal traffic always meets this.
+* No ACT to a bank that is blocked in that cycle.
+* No ACT to a rank that is DISABLED or in SELF_REFRESH.
+
+An ACT that breaks a rule is still counted exactly. Each rule is checked on its
+own, so one ACT can raise several errors (section 9). For two ACTs to one rank
+in one cycle the error is charged to lane 1. For two ACTs to one bank in one
+cycle the spacing error is charged to lane 1 as well. ``pending_banks`` and the
+lanes are sampled every cycle; ``pending_banks`` is registered on entry and
+only steers preferences.
+
+5.2 RAA counters
+----------------
+
+Every bank has one RAA counter of 10 bits that saturates at 1,023 and never
+goes below zero. Let *A(t)* be the number of ACTs to the bank on both lanes in
+cycle *t*, *V(t)* one if a VRR to the bank was handshaken in cycle *t* - 1,
+and *D(t)* the decrement of a REF or RFM covering the bank handshaken in cycle
+*t* - 1 (REF_DEC or RFM_DEC of the rank's active set). Then
+
+    count(t + 1) = min(1023, max(0, count(t) - D(t)) + A(t) + V(t))
+
+so a decrement applies before the increments of the same cycle. The count of
+cycle *t* + 1 decides the ceiling block in cycle *t* + 1 (section 4.2).
+
+While a rank is DISABLED or OPENING every count of the rank is held at the
+rank's RAA_MMT. A rank therefore starts with every bank at the ceiling, and
+its first commands are a forced refresh and RFMs. Counts are kept across
+self-refresh.
+
+5.3 RFM requests
+----------------
+
+A bank whose count is at or above RAA_IMT needs RFM. The rank's RFM candidate
+is an RFMsb for a set that contains such a bank, or, when RFM_ALL_BANK is set
+(legal only in all-bank refresh mode), an RFMab. One command lowers every bank
+it covers, so it clears several requests at once. The candidate is class 1 if
+no covered bank is at or above RAA_MMT and class 2 otherwise. A set with a bank
+at the ceiling is chosen before a set without one.
+
+Nothing raises a count that is at or above the RAA_MMT in force, except an ACT
+that breaks the lane rules. This is the invariant that the ceiling assertion
+checks.
+
+5.4 VRR reservation (tracker build)
+-----------------------------------
+
+While a VRR to a bank is in the output register, one count of that bank is
+reserved: the bank is blocked if count + 1 is at or above RAA_MMT, and its VRR
+candidates are eligible only while count, plus VRRs handshaken but not yet
+counted, plus the reservation, is below RAA_MMT. The reservation is released
+when the VRR is counted or replaced. So a waiting VRR can never push a count
+past the ceiling.
+
+6. Refresh credit and deadline classes
+======================================
+
+6.1 Slots and the interval accumulator
+--------------------------------------
+
+Refresh credit is counted in slots. A slot is one set refresh, a quarter of a
+round. A REFsb consumes one slot and a REFab four, in either mode.
+
+Each rank has a phase accumulator in units of 1x cycles with 8 fractional
+bits. In every cycle in which the rank is ACTIVE or SETTLING it adds 4.0 at 1x
+or 8.0 at 2x. When the sum reaches TREFI, TREFI is subtracted and one slot is
+earned. Because TREFI is at least 128.0, at most one slot is earned per cycle.
+The rate applied in cycle *t* is ``rate_2x`` sampled in cycle *t* - 1 (the
+input is registered on entry). The elapsed fraction of the interval is kept
+across a rate change, so a switch at any cycle neither loses nor gains credit
+and the long-run average is exact. The accumulator starts at zero when a rank
+leaves OPENING and is kept across self-refresh.
+
+6.2 Balance and limits
+----------------------
+
+The signed balance ``owed`` is slots earned minus slots issued. Positive means
+postponed, negative means pulled in. A slot earned in cycle *t* and the slots
+of a refresh handshaken in cycle *t* - 1 both apply at the end of cycle *t*.
+
+The hard limits are ``owed`` <= 4 * POSTPONE_MAX and ``owed`` >= -4 *
+PULLIN_MAX. The age of a set is the number of slots earned since the last
+refresh that covered it (a REFab covers every set). Precisely, if a refresh
+covering the set is handshaken in cycle *t* - 1, age(*t* + 1) = earn(*t*);
+otherwise age(*t* + 1) = age(*t*) + earn(*t*). The gap limit is age <= 4 *
+(POSTPONE_MAX + 1). The gap limit bounds the time between two refreshes of a
+set, including after a pull-in, to POSTPONE_MAX + 1 refresh intervals at the
+rates in force.
+
+If ``owed`` passes its upper limit or an age passes the gap limit, counting
+goes on (credit is never lost) and LATE_REFRESH is raised for the rank. With a
+scheduler that keeps the port rules and a legal configuration this never
+happens.
+
+6.3 Deadline classes
+--------------------
+
+Each rank's refresh candidate has one of four classes. The table gives the
+all-bank (AB) and per-bank (PB) conditions.
+
+=====  ===========  =======================================================================  ============
+Class  Name         Condition                                                                req_urgent
+=====  ===========  =======================================================================  ============
+3      forced       ``owed`` >= FORCE_LEVEL, or any age >= FORCE_LEVEL + 4, or SETTLING      1
+                    with work left (section 7.3)
+1      due          AB: ``owed`` >= 4. PB: ``owed`` >= 1                                      0
+0      pull-in      AB: no bank of the rank pending and ``owed`` - 4 >= -4 * PULLIN_MAX.      0
+                    PB: the chosen set has no bank pending and ``owed`` - *n* >= -4 *
+                    PULLIN_MAX, where *n* is the number of sets not yet refreshed this round
+=====  ===========  =======================================================================  ============
+
+Class 2 belongs to RFM for a bank at the ceiling and to VRR of a held bank.
+FORCE_LEVEL is at most 4 * POSTPONE_MAX - 4, so a forced refresh always has at
+least one full round interval (4 slots) before a hard limit. A candidate stays
+forced until the command that ends the condition is handshaken.
+
+6.4 Per-bank round
+------------------
+
+In per-bank mode each round refreshes every set exactly once, in any order.
+The round ends when all four sets are done, and this is the rank's round
+boundary. A REFab completes a round at once. Among the sets not yet done, the
+sequencer prefers a set with no pending bank, then the set with the fewest
+pending banks, with a rotating tie break. A forced rank takes the not-yet-done
+set with the largest age (rotating tie break), keeps that choice until it is
+issued, and drains it (section 4.3). The set with the largest age is always one
+not yet done in the current round, because every done set was refreshed after
+every set that is still open.
+
+6.5 Arbitration
+---------------
+
+Candidates come from three sources per rank: refresh, RFM and VRR. A
+candidate is eligible only if none of its banks is inside a timed window, in
+the output register, or handshaken in the previous cycle, and only if its rank
+is ACTIVE (refresh also in SETTLING). The engine presents the eligible
+candidate of the highest class. Within a class, refresh goes to the rank with
+the largest ``owed`` and other sources take turns. The order within a class is
+otherwise free and is not checked by the testbench.
+
+* A class-3 candidate reserves its banks: no other command to any of them is
+  selected until it has been issued.
+* A class-2 or class-3 candidate replaces a waiting request of class 0 or 1,
+  even when the two share banks. If the waiting request is handshaken in the
+  cycle in which the replacement would load, the replacement is dropped and
+  chosen again from the new state.
+* A waiting request turns urgent when its source presents the same command at
+  class 2 or 3, or when its rank starts SETTLING.
+
+6.6 Urgent budget
+-----------------
+
+The worst urgent demand fits one acceptance per T_URGENT_MAX cycles. At 2x in
+per-bank mode with TREFI = 3,744, each rank earns one slot per 468 cycles, so
+four forced ranks need one REFsb per 117 cycles. The scheduler accepts an
+urgent request within 48 cycles, so at least two urgent commands are served in
+that time. A class-2 RFM exists only for a bank at the ceiling, which is
+blocked and gains no further ACTs until it is served, and RFMsb covers 8 banks,
+so class-2 demand is bounded by the number of sets (16) per ceiling episode.
+Class 3 is served ahead of class 2, and the 4-slot margin below the hard limit
+(1,872 cycles at 2x) covers 16 class-2 commands and 4 class-3 commands at 48
+cycles each (960 cycles) with room to spare.
+
+7. Rank life cycle
+==================
+
+7.1 States
+----------
+
+Each rank is in one of the following states, shown in RANK_STATUS.STATE.
+
+======  ============  =================================================================================
+Code    State         Behaviour
+======  ============  =================================================================================
+0       DISABLED      no credit, no commands, all banks blocked, ``sr_ack`` follows the synchronized
+                      ``sr_req``
+1       OPENING       all banks blocked for *L* cycles, *L* the longest of the rank's five windows
+2       ACTIVE        normal operation
+3       SETTLING      all banks blocked, forced refresh until settled (section 7.3)
+4       SELF_REFRESH  ``sr_ack`` high, no credit, no commands, all banks blocked
+======  ============  =================================================================================
+
+7.2 Enable and conservative start
+---------------------------------
+
+After reset every rank is DISABLED. A DISABLED rank loads the shadow
+configuration in every cycle, so an enable uses the set last written. Setting a
+RANK_EN bit moves the rank to OPENING, or to SELF_REFRESH if its ``sr_ack`` is
+high at that moment (the DRAM is already in self-refresh after an engine-only
+reset). OPENING lasts exactly *L* cycles and then the rank is ACTIVE with the
+conservative start: ``owed`` = FORCE_LEVEL, every age = FORCE_LEVEL + 4, the
+accumulator at zero, the round empty, and every RAA count at RAA_MMT. A reset
+of the engine alone, with the scheduler and DRAM running, therefore loses no
+protection.
+
+Clearing a RANK_EN bit of an ACTIVE rank starts SETTLING, after which the rank
+is DISABLED. Clearing it in OPENING disables the rank at once. Clearing it in
+SELF_REFRESH takes effect when ``sr_req`` falls.
+
+7.3 Self-refresh
+----------------
+
+The power manager raises ``sr_req``. The engine sees it two cycles later
+through the synchronizer. An ACTIVE rank starts SETTLING when it sees
+``sr_req`` high, provided it has issued at least 4 slots of refresh since it
+last left SELF_REFRESH or OPENING. Until then the request waits and the rank
+stays ACTIVE.
+
+In SETTLING the rank's RFM and VRR candidates are ignored, a request of the
+rank waiting at the port turns urgent, and the refresh candidate is class 3
+while ``owed`` > 0 or, in per-bank mode, the round is not complete. The rank is
+settled when ``owed`` <= 0, the round is empty, no request of the rank is in
+the output register or was handshaken in the previous cycle, and no window of
+the rank is open. Then the rank enters SELF_REFRESH and ``sr_ack`` rises in
+the next cycle. If ``sr_req`` is seen low before that, the entry is aborted
+and the rank returns to ACTIVE with its balance as it stands. A forced refresh
+in progress when ``sr_req`` rises continues as part of settling.
+
+When ``sr_req`` is seen low in SELF_REFRESH, ``sr_ack`` falls in the next
+cycle and the rank is ACTIVE with its phase, balance and ages kept, or OPENING
+if it entered self-refresh from DISABLED.
+
+7.4 Reset
+---------
+
+While ``rst_n`` is low ``req_valid``, ``sr_ack``, ``irq`` and ``pready`` are low
+and every ``blocked`` bit is high. In the first cycle after reset ``pready`` is
+still low, so an APB access in that cycle gets one wait state. Every register
+returns to its reset value and every rank to DISABLED. RAM contents are not
+reset; the tracker marks every table empty instead. The block has one clock
+domain, so there is no partial reset.
+
+8. Registers
+============
+
+8.1 Access rules
+----------------
+
+The APB4 slave has no wait states except in the first cycle after reset. Read
+data is sampled in the setup phase. Writes take effect at the end of the
+access phase. Byte lanes without a strobe keep their old value, and range
+checks apply to the merged word. ``pprot`` is ignored. A write is refused with
+PSLVERR and changes nothing when:
+
+* the address is not in the map or not word aligned (also for reads),
+* the register is read-only,
+* it is a shadow register and any rank has a commit pending,
+* the merged value is outside a field's legal range.
+
+Shadow registers (type S) are written into the shadow set. Writing 1 to
+CTRL.COMMIT asks every rank that is not DISABLED to load the shadow set into
+its active copy. A rank loads in the first cycle in which it is in
+SELF_REFRESH, or its round is empty, no request of the rank is in the output
+register and none was handshaken in the previous cycle. A commit request and a
+round boundary in the same cycle load at that boundary. A DISABLED rank follows
+the shadow set in every cycle. Types RW and W1C act at once.
+
+8.2 Register map
+----------------
+
+The map is given below. Offsets are byte addresses, *r* is the rank (0 to 3).
+
+===============  ==============  ====  ==========================================
+Offset           Name            Type  Content
+===============  ==============  ====  ==========================================
+0x000            CTRL            RW    commit request and commit status
+0x004            RANK_EN         RW    rank enables
+0x008            IRQ_EN          RW    interrupt enable per error
+0x00C            ERR_STATUS      W1C   sticky errors
+0x010            TREFI           S     refresh interval at 1x
+0x014            TRFC            S     refresh windows
+0x018            TRFM            S     RFM windows
+0x01C            TVRR            S     VRR window
+0x020            CREDIT          S     postponement and pull-in limits
+0x024            MODE            S     refresh and RFM modes, tracker enable
+0x028            RAA_TH          S     RAA thresholds
+0x02C            RAA_DEC         S     RAA decrements
+0x030            TRK_CFG         S     tracker period and blast radius
+0x034            ROW_MAX         S     highest row address
+0x040 + 4 * e    ERR_CAPTURE_e   RO    first offender of error *e* (0 to 5)
+0x0F8            BUILD           RO    build options
+0x0FC            ID              RO    block identifier
+0x100 + 32 * r   RANK_STATUS_r   RO    rank state, balance and round
+0x104 + 32 * r   REF_COUNT_r     RO    REFab and REFsb issued
+0x108 + 32 * r   RFM_COUNT_r     RO    RFMab and RFMsb issued
+0x10C + 32 * r   VRR_COUNT_r     RO    VRR issued
+===============  ==============  ====  ==========================================
+
+8.3 Fields
+----------
+
+The fields of every register are listed below. Bits not listed read as zero
+and ignore writes.
+
+==============  =======  ==============  ============  =====================================================
+Register        Bits     Field           Reset         Legal range and meaning
+==============  =======  ==============  ============  =====================================================
+CTRL            0        COMMIT          0             write 1 to request a commit, reads 0
+CTRL            7:4      COMMIT_PENDING  0             read only, per rank
+RANK_EN         3:0      EN              0             per rank
+IRQ_EN          5:0      EN              0             per error bit of ERR_STATUS
+ERR_STATUS      5:0      ERR             0             sticky, write 1 to clear (section 9)
+TREFI           23:0     TREFI           0x0EA000      16.8 fixed point cycles at 1x, >= 0x008000
+TRFC            9:0      TRFC_AB         168           window of REFab, >= 2
+TRFC            25:16    TRFC_SB         63            window of REFsb, >= 2
+TRFM            9:0      TRFM_AB         168           window of RFMab, >= 2
+TRFM            25:16    TRFM_SB         63            window of RFMsb, >= 2
+TVRR            9:0      TVRR            23            window of VRR, >= 2
+CREDIT          2:0      POSTPONE_MAX    4             rounds, 2 to 4
+CREDIT          6:4      PULLIN_MAX      4             rounds, 0 to 4
+CREDIT          12:8     FORCE_LEVEL     12            slots, 1 to 4 * POSTPONE_MAX - 4
+MODE            0        REF_PER_BANK    0             0 all-bank (REFab), 1 per-bank (REFsb)
+MODE            1        RFM_ALL_BANK    0             1 RFMab, 0 RFMsb. 1 is illegal with REF_PER_BANK = 1
+MODE            2        TRK_EN          0             tracker on. 1 is illegal in the base build
+RAA_TH          9:0      RAA_IMT         64            management threshold, >= 1
+RAA_TH          25:16    RAA_MMT         192           ceiling, > RAA_IMT
+RAA_DEC         9:0      REF_DEC         64            decrement of REFab and REFsb
+RAA_DEC         25:16    RFM_DEC         64            decrement of RFMab and RFMsb
+TRK_CFG         9:0      TRK_PERIOD      64            demand ACTs per mitigation, >= 16
+TRK_CFG         18:16    BLAST_RADIUS    2             victim rows each side, 1 to 4
+ROW_MAX         17:0     ROW_MAX         0x3FFFF       highest row address, >= 1
+ERR_CAPTURE_e   17:0     ROW             0             row of the offending ACT
+ERR_CAPTURE_e   22:18    BANK            0             bank of the offending ACT
+ERR_CAPTURE_e   24:23    RANK            0             rank of the offender
+ERR_CAPTURE_e   25       LANE            0             lane of the offending ACT
+BUILD           0        TRACKER         build         1 in the tracker build
+ID              31:0     ID              0x43524E31    constant
+RANK_STATUS_r   7:0      OWED            0             balance in slots, two's complement
+RANK_STATUS_r   11:8     ROUND_DONE      0             sets refreshed in the current round
+RANK_STATUS_r   14:12    STATE           0             rank state (section 7.1)
+RANK_STATUS_r   15       FORCED          0             refresh candidate is class 3
+RANK_STATUS_r   16       COMMIT_PENDING  0             commit requested, not yet loaded
+RANK_STATUS_r   17       RATE_2X         0             rate applied in the last cycle
+REF_COUNT_r     31:0     COUNT           0             wraps at 2^32
+RFM_COUNT_r     31:0     COUNT           0             wraps at 2^32
+VRR_COUNT_r     31:0     COUNT           0             wraps at 2^32
+==============  =======  ==============  ============  =====================================================
+
+For LATE_REFRESH and URGENT_LATE only the RANK field is captured, and for
+URGENT_LATE the command code is placed in ROW bits 2:0. A write of CTRL with
+COMMIT = 1 while a commit is pending is accepted and has no further effect.
+
+9. Errors and interrupt
+=======================
+
+Errors are sticky bits in ERR_STATUS. An error is captured into its
+ERR_CAPTURE register when it is raised while its status bit is clear, so the
+capture holds the first offender since the last clear. If both lanes raise the
+same error in one cycle, lane 0 is captured. A status bit that is cleared and
+raised in the same cycle stays set and takes the new capture. ``irq`` is a
+register that is high while any bit of ERR_STATUS AND IRQ_EN is set, one cycle
+after the status changes.
+
+====  ============  ===================================================================
+Bit   Name          Raised when
+====  ============  ===================================================================
+0     ACT_BLOCKED   an ACT hits a bank that ``blocked`` shows high in that cycle
+1     ACT_SAME_RANK two ACTs to one rank in one cycle (charged to lane 1)
+2     ACT_SPACING   an ACT to a bank fewer than TRK_ACT_SPACING cycles after the previous
+3     ACT_RANK_OFF  an ACT to a rank that is DISABLED or in SELF_REFRESH
+4     LATE_REFRESH  a rank's balance or a set's age passes its hard limit (section 6.2)
+5     URGENT_LATE   an urgent request waited T_URGENT_MAX urgent cycles without handshake
+====  ============  ===================================================================
+
+10. Ordering where events meet
+==============================
+
+The outcome is fixed wherever two events meet on one resource.
+
+=====================================================  ==============================================================
+Events in one cycle                                    Outcome
+=====================================================  ==============================================================
+ACT and decrement on one RAA counter                   decrement first, floored at zero, then the ACT
+Slot earned and refresh accounted                      both apply
+Rate change and forced refresh                         the new rate is used for the cycle's increment, and the refresh
+                                                       is issued as forced
+Commit request and round boundary                      the set loads at that boundary
+Shadow write and a pending commit                      the write is refused with PSLVERR
+``sr_req`` rise and forced refresh                     the refresh continues as part of settling
+``sr_req`` fall before ``sr_ack``                      entry aborted, rank ACTIVE, balance kept
+Urgent replacement and handshake of the waiting        the waiting request is issued, the replacement is dropped
+request                                                and chosen again
+Two windows on one bank                                the bank stays blocked until the later end
+ERR_STATUS clear and the same error                    the bit stays set
+Mitigation and count normalization (tracker)           both apply in one write
+=====================================================  ==============================================================
+
+11. Hot-row tracker (tracker build)
+===================================
+
+The tracker section is completed with the tracker unit.
