@@ -571,7 +571,6 @@ RANK_STATUS_r   11:8     ROUND_DONE      0             sets refreshed in the cur
 RANK_STATUS_r   14:12    STATE           0             rank state (section 7.1)
 RANK_STATUS_r   15       FORCED          0             refresh candidate is class 3
 RANK_STATUS_r   16       COMMIT_PENDING  0             commit requested, not yet loaded
-RANK_STATUS_r   17       RATE_2X         0             rate applied in the last cycle
 REF_COUNT_r     31:0     COUNT           0             wraps at 2^32
 RFM_COUNT_r     31:0     COUNT           0             wraps at 2^32
 VRR_COUNT_r     31:0     COUNT           0             wraps at 2^32

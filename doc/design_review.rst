@@ -1,0 +1,91 @@
+.. ============================================================================
+.. design_review.rst : design review findings and their fixes
+.. ============================================================================
+
+=========================
+Cornet-RFM design review
+=========================
+
+1. Method
+=========
+
+The plan was reviewed twice before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+only faults they could show with a failing case. Every fix below is part of
+the specification (interface specification, sections as named). The last
+column names the test or run that covers the case. The state of each test is
+given in the README's results and known-issues list.
+
+2. First review
+===============
+
+The first review covered ordinary operation, limits and mode changes, and
+budgets.
+
+====  =============================================================  ========  =================================================================  ===========================================
+#     Failing case                                                   Severity  Fix                                                                Covered by
+====  =============================================================  ========  =================================================================  ===========================================
+1     Tracker build with the class-1 RFM withheld. An ACT takes a    high      A VRR is eligible only while the bank's count, with VRRs in        tracker hammer test at R = 4 with RFM
+      bank to RAA_MMT - 1 and starts a mitigation. Urgent VRRs each            flight, is below RAA_MMT. VRR activations never appear on the      withheld, ceiling assertion
+      add one and push the count past the ceiling.                             ACT lanes (section 5.4).
+2     Ready held high, a forced REFab and a class-2 RFMsb on one     high      Eligibility is built from registered terms. The banks of the       dr2_back_to_back, window and duplicate
+      rank. The pick for the next cycle cannot see this cycle's                request in the output register and of the last handshake count     assertions
+      handshake, so the RFMsb lands in the new tRFC window or the              as windowed, and a granted source is masked until its issue
+      stale REFab is issued twice.                                             event has been accounted (section 6.5).
+3     Per-bank mode, a withheld round released at once. Four REFsb   high      In per-bank mode a REFsb or RFMsb is eligible only while no other  dr3_pb_backlog, per_bank_reads
+      go out within a few cycles and all 32 banks sit in windows.              set of the rank is in a refresh or RFM window. RFMab is refused
+                                                                               in per-bank mode (section 3.3).
+4     A pull-in or class-1 RFM waits at the port for a rank that     high      From a self-refresh request or a disable, the rank's other         dr4_sr_withheld
+      starts self-refresh entry. Settling has nothing to force and             sources are ignored and its waiting request turns urgent. The
+      acknowledges, and the command later reaches a rank in                    acknowledge waits until the port holds nothing for the rank and
+      self-refresh.                                                            its windows have closed (section 7.3).
+5     The power manager aborts entry inside the synchronizer         high      Phase and balance are kept across self-refresh, and a rank         dr5_sr_abort
+      window. An exit that zeroes the phase loses a slot each                  re-enters only after 4 slots have been issued since its last
+      time, and repeated aborts starve refresh.                                exit (section 7.3).
+6     Engine-only reset just after a REFab. The mask drops while     high      Reset and disabled ranks block every bank. An enabled rank stays   dr6_reset_mid_ref, reset_traffic
+      the DRAM is in tRFC, RAA counts restart at zero, and the                 blocked for the longest window, then starts with every count at
+      balance restarts at zero.                                                RAA_MMT and the balance at FORCE_LEVEL (section 7.2).
+7     Uniform random traffic fills the table, the minimum reaches    high      Mitigation is periodic: the highest entry every TRK_PERIOD ACTs,   vrr_overhead, hot_rows
+      the threshold, and every later ACT triggers victim                       set to the minimum, with rotating ties and normalization instead
+      refreshes, far beyond 1 % busy time.                                     of a clear. The VRR budget is 2R per TRK_PERIOD ACTs.
+8     Four ranks per-bank at 2x need one REFsb per 117 cycles. A     high      T_URGENT_MAX is 48 cycles, RFM and VRR stay non-urgent until       dr8_four_rank_2x
+      scheduler that takes 128 cycles per urgent request falls                 overdue, and a class-3 refresh reserves its banks. Section 6.6
+      behind.                                                                  gives the budget.
+9     At TREFI = 3,744 a 64 ms window holds 8,205 refreshes, not     medium    The 64 ms test programs 3,750.0 cycles (64 ms / 8,192). 3,744      window_64ms_ab, window_64ms_pb,
+      8,192.                                                                   remains the reset value and serves the busy-time targets.          busy_fraction_1x, busy_fraction_2x
+10    Back-to-back ACTs to one bank make the tracker's forwarding    medium    Same-bank spacing of TRK_ACT_SPACING is a port rule, checked and   synthesis of the tracker build, ACT
+      loop about twice the clock period.                                       reported as ACT_SPACING. Only the RAM bypass remains.              spacing error test
+11    Per-bank mode with PULLIN_MAX = 1. An idle rank pulls in a     medium    A per-bank pull-in is allowed only while the balance minus the     dr11_idle_sr_pb
+      round and one set, and settling must then finish the round               sets left in the round stays within the limit (section 6.3).
+      past the pull-in limit.
+12    A commit lowers RAA_MMT below a live count and an equality     medium    Block and urgent RFM apply at or above the ceiling, and nothing    ceiling commit test
+      test never fires.                                                        raises a count already at or above it (section 5.3).
+====  =============================================================  ========  =================================================================  ===========================================
+
+3. Second review
+================
+
+The second review read the plan and the requirements only. Each case was
+settled in the specification before the affected unit was written.
+
+====  =============================================================  ========  =================================================================  ===========================================
+#     Failing case                                                   Severity  Fix                                                                Covered by
+====  =============================================================  ========  =================================================================  ===========================================
+R1    All-bank mode, a class-1 RFMab waits and is withheld. The      high      An urgent candidate may overlap the waiting non-urgent request.    rv1_forced_replaces_rfm
+      rank becomes forced, but its REFab overlaps the waiting                  It loads only if that request is not handshaken in the same
+      request's banks and is never eligible. The drain stops ACTs,             cycle, and is otherwise dropped and chosen again (section 6.5).
+      so the RFMab never turns urgent, and the deadline is missed.
+R2    An aggressor kept just below the other entries is never        high      The bound adds the growth of the table minimum since the row's     tracker unit test, hot_rows
+      mitigated, and its activations grow with the table minimum.              last mitigation. The tracker section derives it and sets the
+      The stated bound of about TRK_PERIOD * 3.38 is false.                    test threshold from it.
+R3    Engine-only reset while a rank is in self-refresh. After the   high      A disabled rank acknowledges ``sr_req`` at once, and a rank        rv3_reset_in_sr
+      enable the rank reads ``sr_req`` as a new entry and sends                enabled while its acknowledge is high starts in SELF_REFRESH and
+      refreshes to a DRAM in self-refresh.                                     leaves it through OPENING when ``sr_req`` falls (section 7.2).
+R4    Pull-in to -16 slots, then postponement up to FORCE_LEVEL.     high      A set's age (slots earned since its last refresh) also forces      rv4_pullin_then_postpone
+      The gap between refreshes reaches 7 intervals while the                  the rank at FORCE_LEVEL + 4, so no gap passes 4 * (POSTPONE_MAX
+      balance stays inside both limits.                                        + 1) slots (section 6.2).
+R5    VRR activations hammer the next rows out, and the tracker      high      The row of every issued VRR enters the tracker as an activation,   tracker unit test, hot_rows
+      ignores them.                                                            and the device model counts VRR activations.
+R6    A VRR waits at the port while an ACT takes its bank to the     high      A VRR in the output register reserves one count. The bank is       tracker hammer test
+      ceiling, and its later handshake passes the ceiling.                     blocked at count + 1 >= RAA_MMT (section 5.4).
+====  =============================================================  ========  =================================================================  ===========================================
