@@ -309,7 +309,9 @@ earned. Because TREFI is at least 128.0, at most one slot is earned per cycle.
 The rate applied in cycle *t* is ``rate_2x`` sampled in cycle *t* - 1 (the
 input is registered on entry). The elapsed fraction of the interval is kept
 across a rate change, so a switch at any cycle neither loses nor gains credit
-and the long-run average is exact. The accumulator starts at zero when a rank
+and the long-run average is exact. If a commit lowers TREFI below the
+accumulator, the rank earns one slot per cycle until the accumulator is below
+the new TREFI, so no credit is lost. The accumulator starts at zero when a rank
 leaves OPENING and is kept across self-refresh.
 
 6.2 Balance and limits
@@ -327,6 +329,9 @@ otherwise age(*t* + 1) = age(*t*) + earn(*t*). The gap limit is age <= 4 *
 (POSTPONE_MAX + 1). The gap limit bounds the time between two refreshes of a
 set, including after a pull-in, to POSTPONE_MAX + 1 refresh intervals at the
 rates in force.
+
+PULLIN_MAX is at least 1 because a forced REFab or a settling round can take
+``owed`` from 1 down to -3.
 
 If ``owed`` passes its upper limit or an age passes the gap limit, counting
 goes on (credit is never lost) and LATE_REFRESH is raised for the rank. With a
@@ -493,7 +498,9 @@ CTRL.COMMIT asks every rank that is not DISABLED to load the shadow set into
 its active copy. A rank loads in the first cycle in which it is in
 SELF_REFRESH, or its round is empty, no request of the rank is in the output
 register and none was handshaken in the previous cycle. A commit request and a
-round boundary in the same cycle load at that boundary. A DISABLED rank follows
+round boundary in the same cycle load at that boundary. The new set governs
+windows from the next handshake and the candidate classes from the cycle after
+the load. A DISABLED rank follows
 the shadow set in every cycle. Types RW and W1C act at once.
 
 8.2 Register map
@@ -548,7 +555,7 @@ TRFM            9:0      TRFM_AB         168           window of RFMab, >= 2
 TRFM            25:16    TRFM_SB         63            window of RFMsb, >= 2
 TVRR            9:0      TVRR            23            window of VRR, >= 2
 CREDIT          2:0      POSTPONE_MAX    4             rounds, 2 to 4
-CREDIT          6:4      PULLIN_MAX      4             rounds, 0 to 4
+CREDIT          6:4      PULLIN_MAX      4             rounds, 1 to 4
 CREDIT          12:8     FORCE_LEVEL     12            slots, 1 to 4 * POSTPONE_MAX - 4
 MODE            0        REF_PER_BANK    0             0 all-bank (REFab), 1 per-bank (REFsb)
 MODE            1        RFM_ALL_BANK    0             1 RFMab, 0 RFMsb. 1 is illegal with REF_PER_BANK = 1
@@ -628,4 +635,150 @@ Mitigation and count normalization (tracker)           both apply in one write
 11. Hot-row tracker (tracker build)
 ===================================
 
-The tracker section is completed with the tracker unit.
+The tracker build keeps, for every bank of every rank, a table of 16 hot-row
+entries and refreshes the victims of the row that leads it once per period of
+activations. The configuration fields are TRK_EN, TRK_PERIOD (*T*),
+BLAST_RADIUS (*R*) and ROW_MAX of the rank's active set (section 8.3). While
+TRK_EN is 0 the rank's tables are empty, no activation is entered, and the
+rank has no VRR candidate and no hold.
+
+11.1 Table
+----------
+
+Each bank's table holds the following state.
+
+====================  =======  ===================================================
+Field                 Width    Meaning
+====================  =======  ===================================================
+entry *i*.row         18       row of entry *i* (0 to 15)
+entry *i*.count       16       count of entry *i*, 0 means the entry is empty
+period                10       activations entered since the last mitigation
+tie                   4        entry at which the tie order starts
+====================  =======  ===================================================
+
+Every table is empty after reset, while TRK_EN is 0, and in the cycle in which
+TRK_EN returns to 1: every count, the period and the tie pointer are zero.
+
+11.2 Update
+-----------
+
+An activation of row *x* entered into a bank's table (section 11.3) changes the
+table in this order:
+
+1. If a non-empty entry holds *x*, its count rises by one. Otherwise the entry
+   with the lowest count (the lowest-numbered one among equals) takes row *x*
+   and count *m* + 1, where *m* is that lowest count.
+2. The period rises by one. If it reaches *T* and the bank has no pending
+   mitigation (section 11.5), the bank is mitigated: the entry with the highest
+   count after step 1 is selected, equal counts going to the first entry in
+   the order tie, tie + 1, ..., tie + 15 (modulo 16). Its row becomes the
+   pending aggressor of the bank, its count is set to *m* of step 1, the tie
+   pointer moves to the entry after it, and the period returns to zero.
+3. If the period reaches *T* while a mitigation is still pending, the bank is
+   held (section 11.6), the period stays at *T*, and the mitigation is made by
+   the first activation entered after the pending one has been issued.
+4. If every count is 32,768 or more, 32,768 is subtracted from every count.
+
+Steps 2 and 4 apply together when they meet in one update. A period that a
+commit has shortened below the current value ends at the next activation.
+
+11.3 Activations entered
+------------------------
+
+Two kinds of activation are entered, one per cycle and rank:
+
+* A lane ACT of cycle *u* to the rank is entered in cycle *u* + 1. If two lanes
+  carry an ACT to one rank in one cycle (a lane-rule error), the lower lane is
+  entered and the other is not.
+* A VRR of the rank handshaken in cycle *t* joins the rank's VRR queue in
+  cycle *t* + 1, because the scheduler executes it as an activation of
+  ``req_row`` (section 3.1). The queue head is entered in a cycle *c* when no lane ACT of the rank was seen in
+  cycle *c* - 1, no VRR of the rank is in flight, and no activation of the
+  head's bank was entered in cycles *c* - 4 to *c* - 1.
+
+An activation entered in cycle *c* is written in cycle *c* + 4 and is in flight
+in cycles *c* + 1 to *c* + 4. A VRR activation in flight is cancelled when a
+lane ACT to its bank is entered while it is in flight. It stays at the head of
+the queue and is entered again later. Two lane ACTs to one bank closer than
+TRK_ACT_SPACING (a lane-rule error) can lose one of the two updates.
+
+The queue holds four VRRs. The rank's VRR candidate is offered only while the
+queue holds two or fewer, and at most one VRR of a rank is between candidate
+and queue, so the queue never overflows. A rank that sees a lane ACT in
+every cycle delays its queue. Its VRRs then wait and its banks end up held,
+and once fewer than TRK_ACT_SPACING banks of the rank remain unheld the lanes
+leave a free cycle, so the queue always drains.
+
+11.4 Timing
+-----------
+
+The cycle of each effect is given below for a lane ACT in cycle *u*. The same
+offsets apply from the cycle of entry *c* = *u* + 1 for a VRR activation.
+
+======================================  =======================================
+Effect                                  Cycle
+======================================  =======================================
+activation entered                      *u* + 1
+mitigation or hold decided              *u* + 4, from the pending state after
+                                        the VRR handshaken in *u* + 3
+table written, ``hold_next`` raised     *u* + 5
+bank blocked by the hold                *u* + 6
+first VRR candidate of a mitigation     *u* + 7 at the earliest
+======================================  =======================================
+
+11.5 Victim refresh
+-------------------
+
+A mitigation of aggressor row *x* makes the bank's mitigation pending with the
+victims *x* - 1, *x* + 1, *x* - 2, *x* + 2, ... up to distance *R*, in that
+order, leaving out any row outside 0 to ROW_MAX. A bank has at most one
+pending mitigation. Each VRR of the bank handshaken in cycle *t* takes the
+first victim left in cycle *t* + 1, and the mitigation stops being pending in
+the cycle in which the last one is taken.
+
+The rank's VRR candidate is the first victim left of one pending bank, with
+``cmd`` = VRR, ``banks`` one-hot and ``row`` the victim row. Held banks are
+chosen before other banks, and among them banks rotate from the bank after the
+one of the last VRR taken. The bank of a VRR taken in a cycle is not chosen in
+that cycle. A chosen candidate stays until it is issued, until its
+bank loses ``vrr_ok`` while the arbiter does not hold it, or until a held bank
+appears while the candidate is not for a held bank. So while the arbiter holds
+the candidate it changes only to a class-2 candidate, which replaces the
+waiting class-1 request (section 6.5). The candidate is class 2 when its bank
+is held and class 1 otherwise, and it is shown only while
+
+* TRK_EN is 1 and the rank is ACTIVE,
+* ``vrr_ok`` of its bank is high (section 5.4),
+* the rank's VRR queue holds two or fewer VRRs.
+
+11.6 Hold
+---------
+
+A bank is held from the write of an update whose period reaches *T* while the
+bank's mitigation is still pending (step 3 of section 11.2) until the last
+victim of that mitigation is taken (section 11.5). ``hold_next`` is the
+next-state value: it is high from the cycle of the write to the cycle before
+the last victim is taken, and the guard blocks the bank one cycle later. If the
+last victim is taken in the cycle of the write the bank is not held.
+Because a held bank gets no lane ACTs, the aggressor gains at most one period
+beyond its mitigation.
+
+11.7 Bound and device threshold
+-------------------------------
+
+For a row *x* and a victim *v* within *R* of it, the number of activations of
+*x* (lane ACTs and VRRs) since the last refresh of *v* never exceeds
+
+    *B* = *T*\ :sub:`e` (*H*\ :sub:`15` + 1) + (*T* + 2\ *R* + 6) + *T*\ :sub:`e` + *N* / 16
+
+where *T*\ :sub:`e` = *T* + 2\ *R*, *H*\ :sub:`15` = 3.318 is the 15th harmonic
+number, and *N* is the number of activations of the bank since the later of
+the table's last reset and the last normal refresh of *v*. The last term is
+the growth of the table minimum. It is not bounded by the table and is
+removed only by the normal refresh of the victim. At the reset values (*T* =
+64, *R* = 2) *B* = 436 + *N* / 16. The derivation is in the tracker design
+note. A device model checks every row pair against *B*, rounded up, with *N*
+counted by the model for the bank over the test's run. Over a full 64 ms
+window, at one activation per bank every tRC of about 22 cycles, *N* / 16 is
+about 87,000, so the tracker does not protect a device whose threshold is
+below that against the pattern of the tracker design note.

@@ -193,7 +193,7 @@ package crn_pkg;
     case (cmd)
       CMD_REFAB, CMD_RFMAB: return '1;
       CMD_REFSB, CMD_RFMSB: return set_banks(set);
-      default:              return BANKS'(1) << bank;
+      default:              return {{(BANKS - 1) {1'b0}}, 1'b1} << bank;
     endcase
   endfunction
 
