@@ -1,0 +1,246 @@
+// =============================================================================
+// crn_credit_timer_sva.sv : credit timer assertions
+// =============================================================================
+
+module crn_credit_timer_sva
+  import crn_pkg::*;
+#(
+    parameter int RANK = 0
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input rank_state_e                    state_q,
+    input rank_state_e                    state_next,
+    input logic                           sr_ack,
+    input logic                           earn,
+    input logic        [             2:0] ev_slots,
+    input logic        [REFRESH_SETS-1:0] ev_covers,
+    input logic signed [  OWED_WIDTH-1:0] owed_q,
+    input logic        [   AGE_WIDTH-1:0] age_q          [REFRESH_SETS],
+    input logic        [ TREFI_WIDTH-1:0] acc_q,
+    input logic        [ TREFI_WIDTH-1:0] trefi,
+    input logic        [ FORCE_WIDTH-1:0] force_level,
+    input logic        [ROUNDS_WIDTH-1:0] postpone_max,
+    input logic        [ROUNDS_WIDTH-1:0] pullin_max,
+    input logic        [WINDOW_WIDTH-1:0] open_length,
+    input logic                           rank_block_next,
+    input logic                           late
+);
+
+  localparam int OWED_TOP = (1 << (OWED_WIDTH - 1)) - 1;
+  localparam int OWED_BOTTOM = -(1 << (OWED_WIDTH - 1));
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic in_service(input rank_state_e state);
+    return (state == RANK_ACTIVE) || (state == RANK_SETTLING) || (state == RANK_SELF_REFRESH);
+  endfunction
+
+  function automatic logic legal_edge(input rank_state_e from, input rank_state_e to);
+    if (from == to) begin
+      return 1'b1;
+    end
+    case (from)
+      RANK_DISABLED: return (to == RANK_OPENING) || (to == RANK_SELF_REFRESH);
+      RANK_OPENING: return (to == RANK_ACTIVE) || (to == RANK_DISABLED);
+      RANK_ACTIVE: return (to == RANK_SETTLING);
+      RANK_SETTLING:
+      return (to == RANK_ACTIVE) || (to == RANK_SELF_REFRESH) || (to == RANK_DISABLED);
+      RANK_SELF_REFRESH:
+      return (to == RANK_ACTIVE) || (to == RANK_OPENING) || (to == RANK_DISABLED);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  logic running;
+  logic keeps;
+  logic opening_done;
+  int ledger_q;
+  logic late_seen_q;
+  logic trefi_moved_q;
+  int open_cycles_q;
+  int open_target_q;
+  int owed_value;
+  int owed_high;
+  int owed_low;
+  int gap_limit;
+  logic over;
+  logic [REFRESH_SETS-1:0][AGE_WIDTH-1:0] ages;
+
+  always_comb begin
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      ages[s] = age_q[s];
+    end
+    running      = (state_q == RANK_ACTIVE) || (state_q == RANK_SETTLING);
+    keeps        = in_service(state_q) && in_service(state_next);
+    opening_done = (state_q == RANK_OPENING) && (state_next == RANK_ACTIVE);
+    owed_value   = int'(owed_q);
+    owed_high    = SLOTS_PER_ROUND * int'(postpone_max);
+    owed_low     = -SLOTS_PER_ROUND * int'(pullin_max);
+    gap_limit    = SLOTS_PER_ROUND * (int'(postpone_max) + 1);
+    over         = (owed_value > owed_high);
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      over = over || (int'(age_q[s]) > gap_limit);
+    end
+  end
+
+  // Ledger of earned and accounted slots since the rank left OPENING
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ledger_q      <= 0;
+      late_seen_q   <= 1'b0;
+      trefi_moved_q <= 1'b0;
+      open_cycles_q <= 0;
+      open_target_q <= 0;
+    end else begin
+      if (opening_done) begin
+        ledger_q <= int'(force_level);
+      end else if (keeps) begin
+        ledger_q <= ledger_q + int'(earn) - int'(ev_slots);
+      end else begin
+        ledger_q <= 0;
+      end
+
+      if (state_q == RANK_DISABLED) begin
+        late_seen_q <= 1'b0;
+      end else if (late) begin
+        late_seen_q <= 1'b1;
+      end
+
+      if (opening_done || (state_q == RANK_DISABLED)) begin
+        trefi_moved_q <= 1'b0;
+      end else if (trefi != $past(trefi)) begin
+        trefi_moved_q <= 1'b1;
+      end
+
+      if ((state_next == RANK_OPENING) && (state_q != RANK_OPENING)) begin
+        open_cycles_q <= 1;
+        open_target_q <= int'(open_length);
+      end else if (state_q == RANK_OPENING) begin
+        open_cycles_q <= open_cycles_q + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credit conserved and bounded
+  // ---------------------------------------------------------------------------
+  a_owed_ledger :
+  assert property (in_service(
+      state_q
+  ) && (ledger_q <= OWED_TOP) && (ledger_q >= OWED_BOTTOM) |-> owed_value == ledger_q)
+  else $error("rank %0d: owed %0d differs from ledger %0d", RANK, owed_value, ledger_q);
+
+  a_owed_bounded :
+  assert property (in_service(
+      state_q
+  ) && !late_seen_q && !late |-> (owed_value <= owed_high) && (owed_value >= owed_low))
+  else $error("rank %0d: owed %0d outside [%0d, %0d]", RANK, owed_value, owed_low, owed_high);
+
+  a_owed_idle :
+  assert property ((state_q == RANK_DISABLED) || (state_q == RANK_OPENING) |-> owed_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // At most one slot per cycle
+  // ---------------------------------------------------------------------------
+  a_phase_below_interval :
+  assert property (running && !trefi_moved_q |-> acc_q < trefi)
+  else $error("rank %0d: accumulator %0h at or above TREFI %0h", RANK, acc_q, trefi);
+
+  a_no_earn_idle :
+  assert property (!running |-> !earn);
+
+  a_phase_kept :
+  assert property ((state_q == RANK_SELF_REFRESH) && (state_next != RANK_OPENING)
+                   && (state_next != RANK_DISABLED) |=> acc_q == $past(
+      acc_q
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Ages
+  // ---------------------------------------------------------------------------
+  for (genvar s = 0; s < REFRESH_SETS; s++) begin : g_age
+    a_age_restart :
+    assert property (keeps && ev_covers[s] |=> ages[s] == AGE_WIDTH'($past(earn)));
+
+    a_age_step :
+    assert property (keeps && !ev_covers[s] && (ages[s] != '1) |=> ages[s] == $past(
+        ages[s]
+    ) + AGE_WIDTH'($past(
+        earn
+    )));
+
+    a_age_start :
+    assert property (opening_done |=> ages[s] == AGE_WIDTH'($past(
+        force_level
+    )) + AGE_WIDTH'(SLOTS_PER_ROUND));
+  end
+
+  a_start :
+  assert property (opening_done |=> (owed_value == int'($past(force_level))) && (acc_q == '0));
+
+  // ---------------------------------------------------------------------------
+  // Life cycle
+  // ---------------------------------------------------------------------------
+  a_legal_edge :
+  assert property (1'b1 |=> legal_edge($past(state_q), state_q))
+  else $error("rank %0d: illegal edge %0d -> %0d", RANK, $past(state_q), state_q);
+
+  a_opening_length :
+  assert property (opening_done |-> open_cycles_q == open_target_q)
+  else $error("rank %0d: OPENING lasted %0d, expected %0d", RANK, open_cycles_q, open_target_q);
+
+  a_sr_ack_state :
+  assert property (sr_ack |-> (state_q == RANK_SELF_REFRESH) || (state_q == RANK_DISABLED));
+
+  a_sr_ack_in_sr :
+  assert property ((state_q == RANK_SELF_REFRESH) |-> sr_ack);
+
+  a_block_next_set :
+  assert property (rank_block_next |=> state_q != RANK_ACTIVE);
+
+  a_block_next_clear :
+  assert property (!rank_block_next |=> state_q == RANK_ACTIVE);
+
+  // ---------------------------------------------------------------------------
+  // Late refresh
+  // ---------------------------------------------------------------------------
+  a_late_cause :
+  assert property (late |-> over);
+
+  a_late_pulse :
+  assert property (late |=> !late);
+
+  a_late_raised :
+  assert property (over && !$past(over) && $past(rst_n) |-> late);
+
+endmodule
+
+bind crn_credit_timer crn_credit_timer_sva #(
+    .RANK(RANK)
+) u_credit_timer_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .state_q        (state_q),
+    .state_next     (state_next),
+    .sr_ack         (sr_ack),
+    .earn           (earn),
+    .ev_slots       (ev_slots),
+    .ev_covers      (ev_covers),
+    .owed_q         (owed_q),
+    .age_q          (age_q),
+    .acc_q          (acc_q),
+    .trefi          (trefi),
+    .force_level    (force_level),
+    .postpone_max   (postpone_max),
+    .pullin_max     (cfg.active[RANK].pullin_max),
+    .open_length    (open_length),
+    .rank_block_next(block.rank_block_next[RANK]),
+    .late           (err.late_refresh[RANK])
+);

@@ -1,0 +1,371 @@
+// =============================================================================
+// crn_credit_timer.sv : per-rank refresh credit and rank life cycle
+// =============================================================================
+
+module crn_credit_timer
+  import crn_pkg::*;
+#(
+    parameter int RANK = 0
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              rate_2x,
+    input  logic              sr_req,
+    output logic              sr_ack,
+           crn_cfg_if.unit    cfg,
+           crn_rank_if.timer  rank,
+           crn_issue_if.sink  issue,
+           crn_block_if.timer block,
+           crn_err_if.timer   err
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam int ACC_WIDTH = TREFI_WIDTH;
+  localparam int SUM_WIDTH = OWED_WIDTH + 2;
+  localparam int SINCE_WIDTH = $clog2(SLOTS_PER_ROUND + 1);
+  localparam int NUM_WINDOWS = 5;
+
+  localparam logic [ACC_WIDTH-1:0] STEP_1X = ACC_WIDTH'(REFRESH_SETS << FRAC_BITS);
+  localparam logic [ACC_WIDTH-1:0] STEP_2X = ACC_WIDTH'((2 * REFRESH_SETS) << FRAC_BITS);
+  localparam logic signed [SUM_WIDTH-1:0] OWED_HIGH = SUM_WIDTH'((1 << (OWED_WIDTH - 1)) - 1);
+  localparam logic signed [SUM_WIDTH-1:0] OWED_LOW = -SUM_WIDTH'(1 << (OWED_WIDTH - 1));
+  localparam logic [AGE_WIDTH-1:0] AGE_TOP = '1;
+  localparam logic [SINCE_WIDTH-1:0] REENTRY_SLOTS = SINCE_WIDTH'(SLOTS_PER_ROUND);
+  localparam logic [RANK_WIDTH-1:0] MY_RANK = RANK_WIDTH'(RANK);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  rank_state_e                    state_q;
+  rank_state_e                    state_next;
+  logic        [WINDOW_WIDTH-1:0] open_count_q;
+  logic                           from_disabled_q;
+  logic                           sr_ack_q;
+  logic        [   ACC_WIDTH-1:0] acc_q;
+  logic signed [  OWED_WIDTH-1:0] owed_q;
+  logic        [   AGE_WIDTH-1:0] age_q           [REFRESH_SETS];
+  logic        [ SINCE_WIDTH-1:0] since_q;
+  logic                           over_q;
+
+  logic        [ TREFI_WIDTH-1:0] trefi;
+  logic        [ FORCE_WIDTH-1:0] force_level;
+  logic        [ROUNDS_WIDTH-1:0] postpone_max;
+  logic                           enabled;
+
+  assign trefi        = cfg.active[RANK].trefi;
+  assign force_level  = cfg.active[RANK].force_level;
+  assign postpone_max = cfg.active[RANK].postpone_max;
+  assign enabled      = cfg.rank_en[RANK];
+
+  // ---------------------------------------------------------------------------
+  // Issue event of this rank
+  // ---------------------------------------------------------------------------
+  logic                    ev_mine;
+  logic [             2:0] ev_slots;
+  logic [REFRESH_SETS-1:0] ev_covers;
+
+  always_comb begin
+    ev_mine   = issue.ev_valid && (issue.ev_rank == MY_RANK);
+    ev_slots  = ev_mine ? refresh_slots(issue.ev_cmd) : 3'd0;
+    ev_covers = '0;
+    if (ev_mine && (issue.ev_cmd == CMD_REFAB)) begin
+      ev_covers = '1;
+    end else if (ev_mine && (issue.ev_cmd == CMD_REFSB)) begin
+      // Lowest bank of the mask names the set
+      for (int s = REFRESH_SETS - 1; s >= 0; s--) begin
+        if (issue.ev_banks[s]) begin
+          ev_covers = REFRESH_SETS'(1) << s;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Opening length
+  // ---------------------------------------------------------------------------
+  logic [WINDOW_WIDTH-1:0] windows     [NUM_WINDOWS];
+  logic [WINDOW_WIDTH-1:0] open_length;
+
+  assign windows[0] = cfg.active[RANK].trfc_ab;
+  assign windows[1] = cfg.active[RANK].trfc_sb;
+  assign windows[2] = cfg.active[RANK].trfm_ab;
+  assign windows[3] = cfg.active[RANK].trfm_sb;
+  assign windows[4] = cfg.active[RANK].tvrr;
+
+  always_comb begin
+    open_length = windows[0];
+    for (int w = 1; w < NUM_WINDOWS; w++) begin
+      if (windows[w] > open_length) begin
+        open_length = windows[w];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settle condition
+  // ---------------------------------------------------------------------------
+  logic settled;
+  logic reentry_ok;
+
+  assign settled = (owed_q <= 0)
+                && (rank.round_done[RANK] == '0)
+                && !(issue.req_valid && (issue.req_rank == MY_RANK))
+                && !ev_mine
+                && !rank.window_open[RANK];
+
+  assign reentry_ok = (since_q >= REENTRY_SLOTS);
+
+  // ---------------------------------------------------------------------------
+  // Life cycle
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      RANK_DISABLED: begin
+        if (enabled) begin
+          state_next = sr_ack_q ? RANK_SELF_REFRESH : RANK_OPENING;
+        end
+      end
+
+      RANK_OPENING: begin
+        if (!enabled) begin
+          state_next = RANK_DISABLED;
+        end else if (open_count_q == '0) begin
+          state_next = RANK_ACTIVE;
+        end
+      end
+
+      RANK_ACTIVE: begin
+        if (!enabled || (sr_req && reentry_ok)) begin
+          state_next = RANK_SETTLING;
+        end
+      end
+
+      RANK_SETTLING: begin
+        if (enabled && !sr_req) begin
+          state_next = RANK_ACTIVE;
+        end else if (settled) begin
+          state_next = enabled ? RANK_SELF_REFRESH : RANK_DISABLED;
+        end
+      end
+
+      RANK_SELF_REFRESH: begin
+        if (!sr_req) begin
+          if (!enabled) begin
+            state_next = RANK_DISABLED;
+          end else if (from_disabled_q) begin
+            state_next = RANK_OPENING;
+          end else begin
+            state_next = RANK_ACTIVE;
+          end
+        end
+      end
+
+      default: state_next = RANK_DISABLED;
+    endcase
+  end
+
+  logic opening_done;
+  logic cleared_next;
+  logic running;
+
+  assign opening_done = (state_q == RANK_OPENING) && (state_next == RANK_ACTIVE);
+  assign cleared_next = (state_next == RANK_DISABLED) || (state_next == RANK_OPENING);
+  assign running      = (state_q == RANK_ACTIVE) || (state_q == RANK_SETTLING);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q         <= RANK_DISABLED;
+      open_count_q    <= '0;
+      from_disabled_q <= 1'b0;
+      sr_ack_q        <= 1'b0;
+    end else begin
+      state_q <= state_next;
+
+      if ((state_next == RANK_OPENING) && (state_q != RANK_OPENING)) begin
+        open_count_q <= (open_length == '0) ? '0 : open_length - WINDOW_WIDTH'(1);
+      end else if (open_count_q != '0) begin
+        open_count_q <= open_count_q - WINDOW_WIDTH'(1);
+      end
+
+      if ((state_q == RANK_DISABLED) && (state_next == RANK_SELF_REFRESH)) begin
+        from_disabled_q <= 1'b1;
+      end else if (state_next != RANK_SELF_REFRESH) begin
+        from_disabled_q <= 1'b0;
+      end
+
+      // A disabled rank mirrors the power manager
+      sr_ack_q <= (state_next == RANK_DISABLED) ? sr_req : (state_next == RANK_SELF_REFRESH);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interval accumulator
+  // ---------------------------------------------------------------------------
+  // Both sums are formed in parallel and the sign of the wrapped one selects,
+  // so the earn bit is a single carry chain from the registers.
+  logic [ACC_WIDTH-1:0] step;
+  logic [ACC_WIDTH-1:0] acc_sum;
+  logic [ACC_WIDTH+1:0] acc_wrap;
+  logic                 earn;
+  logic [ACC_WIDTH-1:0] acc_next;
+
+  always_comb begin
+    step     = rate_2x ? STEP_2X : STEP_1X;
+    acc_sum  = acc_q + step;
+    acc_wrap = {2'b00, acc_q} + {2'b00, step} - {2'b00, trefi};
+    earn     = running && !acc_wrap[ACC_WIDTH+1];
+
+    if (cleared_next || opening_done) begin
+      acc_next = '0;
+    end else if (!running) begin
+      acc_next = acc_q;
+    end else if (earn) begin
+      acc_next = acc_wrap[ACC_WIDTH-1:0];
+    end else begin
+      acc_next = acc_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Balance
+  // ---------------------------------------------------------------------------
+  // Both results are formed before the earn bit arrives, which then selects.
+  function automatic logic signed [OWED_WIDTH-1:0] clamp_owed(
+      input logic signed [SUM_WIDTH-1:0] value);
+    if (value > OWED_HIGH) begin
+      return OWED_HIGH[OWED_WIDTH-1:0];
+    end else if (value < OWED_LOW) begin
+      return OWED_LOW[OWED_WIDTH-1:0];
+    end
+    return value[OWED_WIDTH-1:0];
+  endfunction
+
+  logic signed [ SUM_WIDTH-1:0] issue_term;
+  logic signed [ SUM_WIDTH-1:0] owed_kept;
+  logic signed [ SUM_WIDTH-1:0] owed_earned;
+  logic signed [OWED_WIDTH-1:0] owed_next;
+
+  always_comb begin
+    issue_term  = SUM_WIDTH'(ev_slots);
+    owed_kept   = SUM_WIDTH'(owed_q) - issue_term;
+    owed_earned = owed_kept + SUM_WIDTH'(1);
+
+    if (cleared_next) begin
+      owed_next = '0;
+    end else if (opening_done) begin
+      owed_next = OWED_WIDTH'(force_level);
+    end else if (earn) begin
+      owed_next = clamp_owed(owed_earned);
+    end else begin
+      owed_next = clamp_owed(owed_kept);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Set ages
+  // ---------------------------------------------------------------------------
+  logic [AGE_WIDTH-1:0] age_next[REFRESH_SETS];
+
+  always_comb begin
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      if (cleared_next) begin
+        age_next[s] = '0;
+      end else if (opening_done) begin
+        age_next[s] = AGE_WIDTH'(force_level) + AGE_WIDTH'(SLOTS_PER_ROUND);
+      end else if (ev_covers[s]) begin
+        age_next[s] = AGE_WIDTH'(earn);
+      end else if (age_q[s] == AGE_TOP) begin
+        age_next[s] = AGE_TOP;
+      end else begin
+        age_next[s] = age_q[s] + AGE_WIDTH'(earn);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots issued since the last exit
+  // ---------------------------------------------------------------------------
+  logic [SINCE_WIDTH-1:0] since_next;
+  logic [  SINCE_WIDTH:0] since_sum;
+  logic                   left_idle;
+
+  assign left_idle = (state_next == RANK_ACTIVE)
+                  && ((state_q == RANK_OPENING) || (state_q == RANK_SELF_REFRESH));
+
+  always_comb begin
+    since_sum = {1'b0, since_q} + (SINCE_WIDTH + 1)'(ev_slots);
+    if (cleared_next || left_idle) begin
+      since_next = '0;
+    end else if (since_sum >= {1'b0, REENTRY_SLOTS}) begin
+      since_next = REENTRY_SLOTS;
+    end else begin
+      since_next = since_sum[SINCE_WIDTH-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credit registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_q   <= '0;
+      owed_q  <= '0;
+      since_q <= '0;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        age_q[s] <= '0;
+      end
+    end else begin
+      acc_q   <= acc_next;
+      owed_q  <= owed_next;
+      since_q <= since_next;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        age_q[s] <= age_next[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Late refresh
+  // ---------------------------------------------------------------------------
+  logic signed [SUM_WIDTH-1:0] owed_limit;
+  logic        [  AGE_WIDTH:0] gap_limit;
+  logic                        over;
+
+  always_comb begin
+    owed_limit = SUM_WIDTH'(postpone_max) * SUM_WIDTH'(SLOTS_PER_ROUND);
+    gap_limit  = (AGE_WIDTH + 1)'(postpone_max) * (AGE_WIDTH + 1)'(SLOTS_PER_ROUND)
+               + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
+    over = (SUM_WIDTH'(owed_q) > owed_limit);
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      if ({1'b0, age_q[s]} > gap_limit) begin
+        over = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      over_q <= 1'b0;
+    end else begin
+      over_q <= over;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign sr_ack                      = sr_ack_q;
+  assign rank.state[RANK]            = state_q;
+  assign rank.owed[RANK]             = owed_q;
+  assign rank.earn[RANK]             = earn;
+  assign block.rank_block_next[RANK] = (state_next != RANK_ACTIVE);
+  assign err.late_refresh[RANK]      = over && !over_q;
+
+  for (genvar s = 0; s < REFRESH_SETS; s++) begin : g_age
+    assign rank.age[RANK][s] = age_q[s];
+  end
+
+endmodule

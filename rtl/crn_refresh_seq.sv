@@ -1,0 +1,327 @@
+// =============================================================================
+// crn_refresh_seq.sv : refresh rounds and refresh candidates per rank
+// =============================================================================
+
+module crn_refresh_seq
+  import crn_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic              [TOTAL_BANKS-1:0] pending,
+          crn_cfg_if.unit                      cfg,
+          crn_rank_if.seq                      rank,
+          crn_issue_if.sink                    issue,
+          crn_cand_if.source                   cand,
+          crn_block_if.seq                     block
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int SUM_WIDTH = OWED_WIDTH + 2;
+  localparam int COUNT_WIDTH = $clog2(BANK_GROUPS + 1);
+  localparam int KEY_WIDTH = AGE_WIDTH + 1;
+  localparam int EARN_CASES = 2;
+
+  typedef logic [REFRESH_SETS-1:0][KEY_WIDTH-1:0] keys_t;
+
+  if (REFRESH_SETS != 4) begin : g_sets_check
+    $error("crn_refresh_seq: set choice is built for four sets");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Set choice
+  // ---------------------------------------------------------------------------
+  // Smallest key wins. Keys are rotated so that a tie goes to the first set at
+  // or after the pointer, then reduced by a two-level tree.
+  function automatic logic [SET_WIDTH-1:0] pick_set(input keys_t key,
+                                                    input logic [SET_WIDTH-1:0] first);
+    logic [REFRESH_SETS-1:0][KEY_WIDTH-1:0] rot;
+    logic [SET_WIDTH-1:0] left;
+    logic [SET_WIDTH-1:0] right;
+    logic [SET_WIDTH-1:0] win;
+    for (int i = 0; i < REFRESH_SETS; i++) begin
+      rot[i] = key[first+SET_WIDTH'(i)];
+    end
+    left  = (rot[1] < rot[0]) ? SET_WIDTH'(1) : SET_WIDTH'(0);
+    right = (rot[3] < rot[2]) ? SET_WIDTH'(3) : SET_WIDTH'(2);
+    win   = (rot[right] < rot[left]) ? right : left;
+    return first + win;
+  endfunction
+
+  function automatic logic [COUNT_WIDTH-1:0] count_pending(input logic [BANKS-1:0] banks,
+                                                           input int set);
+    logic [COUNT_WIDTH-1:0] count;
+    count = '0;
+    for (int g = 0; g < BANK_GROUPS; g++) begin
+      count = count + COUNT_WIDTH'(banks[g*BANKS_PER_GROUP+set]);
+    end
+    return count;
+  endfunction
+
+  function automatic logic [SET_WIDTH-1:0] lowest_set(input logic [BANKS-1:0] banks);
+    logic [SET_WIDTH-1:0] set;
+    set = '0;
+    for (int s = REFRESH_SETS - 1; s >= 0; s--) begin
+      if (banks[s]) begin
+        set = SET_WIDTH'(s);
+      end
+    end
+    return set;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per rank
+  // ---------------------------------------------------------------------------
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    localparam logic [RANK_WIDTH-1:0] THIS_RANK = RANK_WIDTH'(r);
+
+    rank_state_e                    state;
+    logic                           per_bank;
+    logic        [ FORCE_WIDTH-1:0] force_cfg;
+    logic        [ROUNDS_WIDTH-1:0] pullin_cfg;
+    logic        [       BANKS-1:0] rank_pending;
+
+    assign state        = rank.state[r];
+    assign per_bank     = cfg.active[r].ref_per_bank;
+    assign force_cfg    = cfg.active[r].force_level;
+    assign pullin_cfg   = cfg.active[r].pullin_max;
+    assign rank_pending = pending[r*BANKS+:BANKS];
+
+    // Registered state
+    logic   [REFRESH_SETS-1:0] round_q;
+    logic   [   SET_WIDTH-1:0] first_q;
+    logic                      lock_q;
+    logic                      ab_valid_q;
+    class_e                    ab_class_q;
+    logic                      pb_valid_q;
+    class_e                    pb_class_q;
+    logic                      settle_valid_q;
+    logic   [   SET_WIDTH-1:0] pref_set_q;
+    logic   [   SET_WIDTH-1:0] forced_set_q;
+
+    // -------------------------------------------------------------------------
+    // Presented candidate
+    // -------------------------------------------------------------------------
+    // The registered variants are selected by the rank state and mode of this
+    // cycle, because the timer's next state is not visible here.
+    logic                      active;
+    logic                      settling;
+    logic                      out_valid;
+    class_e                    out_class;
+    logic                      out_forced;
+    logic   [   SET_WIDTH-1:0] out_set;
+    logic   [       BANKS-1:0] out_banks;
+
+    always_comb begin
+      active   = (state == RANK_ACTIVE);
+      settling = (state == RANK_SETTLING);
+
+      if (active) begin
+        out_valid = per_bank ? pb_valid_q : ab_valid_q;
+        out_class = per_bank ? pb_class_q : ab_class_q;
+      end else begin
+        out_valid = settling && settle_valid_q;
+        out_class = CLASS_FORCED;
+      end
+
+      out_forced = out_valid && (out_class == CLASS_FORCED);
+      out_set    = (out_class == CLASS_FORCED) ? forced_set_q : pref_set_q;
+      out_banks  = per_bank ? set_banks(out_set) : '1;
+    end
+
+    // -------------------------------------------------------------------------
+    // Issue event of this rank
+    // -------------------------------------------------------------------------
+    logic                    ev_mine;
+    logic                    ev_refab;
+    logic                    ev_refsb;
+    logic [   SET_WIDTH-1:0] ev_set;
+    logic [             2:0] ev_slots;
+    logic [REFRESH_SETS-1:0] ev_covers;
+    logic                    lock_release;
+    logic                    drain_release;
+
+    always_comb begin
+      ev_mine   = issue.ev_valid && (issue.ev_rank == THIS_RANK);
+      ev_refab  = ev_mine && (issue.ev_cmd == CMD_REFAB);
+      ev_refsb  = ev_mine && (issue.ev_cmd == CMD_REFSB);
+      ev_set    = lowest_set(issue.ev_banks);
+      ev_slots  = ev_mine ? refresh_slots(issue.ev_cmd) : 3'd0;
+      ev_covers = ev_refab ? '1 : (ev_refsb ? REFRESH_SETS'(1) << ev_set : '0);
+
+      lock_release  = ev_refab || (ev_refsb && (ev_set == forced_set_q));
+      drain_release = (ev_refab || ev_refsb) && ((issue.ev_banks & out_banks) == out_banks);
+    end
+
+    // -------------------------------------------------------------------------
+    // Round and pointer
+    // -------------------------------------------------------------------------
+    logic                    idle;
+    logic [REFRESH_SETS-1:0] round_hit;
+    logic [REFRESH_SETS-1:0] round_next;
+    logic [   SET_WIDTH-1:0] first_next;
+    logic                    lock_next;
+    logic [     SET_WIDTH:0] sets_left;
+
+    always_comb begin
+      idle       = (state == RANK_DISABLED) || (state == RANK_OPENING);
+      round_hit  = round_q | (ev_refsb ? REFRESH_SETS'(1) << ev_set : '0);
+      round_next = (idle || ev_refab || (&round_hit)) ? '0 : round_hit;
+      first_next = ev_refsb ? ev_set + SET_WIDTH'(1) : first_q;
+      lock_next  = (lock_q || (out_forced && per_bank)) && !lock_release && (active || settling);
+
+      sets_left  = '0;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        sets_left = sets_left + (SET_WIDTH + 1)'(!round_next[s]);
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Set keys
+    // -------------------------------------------------------------------------
+    // Ages in the key leave out this cycle's earn bit: it is added to every
+    // set alike, and a set covered by the event restarts at it, so the order
+    // is the same and the earn path stays out of the compare tree.
+    keys_t                    pref_keys;
+    keys_t                    age_keys;
+    logic  [REFRESH_SETS-1:0] free_set;
+    logic  [   SET_WIDTH-1:0] pref_set_next;
+    logic  [   SET_WIDTH-1:0] forced_set_next;
+
+    always_comb begin
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        pref_keys[s] = KEY_WIDTH'({round_next[s], count_pending(rank_pending, s)});
+        free_set[s]  = !round_next[s] && (count_pending(rank_pending, s) == '0);
+        if (ev_covers[s] || idle) begin
+          age_keys[s] = {round_next[s], {AGE_WIDTH{1'b1}}};
+        end else begin
+          age_keys[s] = {round_next[s], ~rank.age[r][s]};
+        end
+      end
+
+      pref_set_next   = pick_set(pref_keys, first_next);
+      forced_set_next = lock_next ? forced_set_q : pick_set(age_keys, first_next);
+    end
+
+    // -------------------------------------------------------------------------
+    // Deadline classes
+    // -------------------------------------------------------------------------
+    // Every threshold is evaluated for both values of the timer's earn bit,
+    // which arrives late, and the bit selects at the end.
+    logic signed [ SUM_WIDTH-1:0] owed_base;
+    logic signed [ SUM_WIDTH-1:0] force_level;
+    logic signed [ SUM_WIDTH-1:0] pullin_floor;
+    logic        [   AGE_WIDTH:0] age_force;
+    logic signed [ SUM_WIDTH-1:0] owed_case;
+    logic signed [ SUM_WIDTH-1:0] left_term;
+    logic        [   AGE_WIDTH:0] age_case;
+
+    logic        [EARN_CASES-1:0] forced_case;
+    logic        [EARN_CASES-1:0] ab_due_case;
+    logic        [EARN_CASES-1:0] pb_due_case;
+    logic        [EARN_CASES-1:0] ab_pull_case;
+    logic        [EARN_CASES-1:0] pb_pull_case;
+    logic        [EARN_CASES-1:0] settle_case;
+
+    always_comb begin
+      force_level  = SUM_WIDTH'(force_cfg);
+      pullin_floor = -(SUM_WIDTH'(pullin_cfg) * SUM_WIDTH'(SLOTS_PER_ROUND));
+      age_force    = (AGE_WIDTH + 1)'(force_cfg) + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
+      left_term    = SUM_WIDTH'(sets_left);
+
+      case (state)
+        RANK_DISABLED: owed_base = '0;
+        RANK_OPENING:  owed_base = force_level;
+        default:       owed_base = SUM_WIDTH'(rank.owed[r]) - SUM_WIDTH'(ev_slots);
+      endcase
+
+      for (int e = 0; e < EARN_CASES; e++) begin
+        owed_case = owed_base + SUM_WIDTH'(e);
+
+        forced_case[e] = (owed_case >= force_level);
+        for (int s = 0; s < REFRESH_SETS; s++) begin
+          age_case = {1'b0, rank.age[r][s]} + (AGE_WIDTH + 1)'(e);
+          if (!ev_covers[s] && !idle && (age_case >= age_force)) begin
+            forced_case[e] = 1'b1;
+          end
+        end
+
+        ab_due_case[e] = (owed_case >= SUM_WIDTH'(SLOTS_PER_ROUND));
+        pb_due_case[e] = (owed_case >= SUM_WIDTH'(1));
+        ab_pull_case[e] = !(|rank_pending)
+                       && ((owed_case - SUM_WIDTH'(SLOTS_PER_ROUND)) >= pullin_floor);
+        pb_pull_case[e] = (|free_set) && ((owed_case - left_term) >= pullin_floor);
+        settle_case[e] = (owed_case > SUM_WIDTH'(0)) || (round_next != '0);
+      end
+    end
+
+    logic   forced;
+    logic   ab_due;
+    logic   pb_due;
+    logic   ab_pull;
+    logic   pb_pull;
+    logic   settle;
+    class_e ab_class_next;
+    class_e pb_class_next;
+
+    always_comb begin
+      forced  = forced_case[rank.earn[r]];
+      ab_due  = ab_due_case[rank.earn[r]];
+      pb_due  = pb_due_case[rank.earn[r]];
+      ab_pull = ab_pull_case[rank.earn[r]];
+      pb_pull = pb_pull_case[rank.earn[r]];
+      settle  = settle_case[rank.earn[r]];
+
+      if (forced) begin
+        ab_class_next = CLASS_FORCED;
+        pb_class_next = CLASS_FORCED;
+      end else begin
+        ab_class_next = ab_due ? CLASS_DUE : CLASS_PULLIN;
+        pb_class_next = pb_due ? CLASS_DUE : CLASS_PULLIN;
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Registers
+    // -------------------------------------------------------------------------
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        round_q        <= '0;
+        first_q        <= '0;
+        lock_q         <= 1'b0;
+        ab_valid_q     <= 1'b0;
+        ab_class_q     <= CLASS_PULLIN;
+        pb_valid_q     <= 1'b0;
+        pb_class_q     <= CLASS_PULLIN;
+        settle_valid_q <= 1'b0;
+        pref_set_q     <= '0;
+        forced_set_q   <= '0;
+      end else begin
+        round_q        <= round_next;
+        first_q        <= first_next;
+        lock_q         <= lock_next;
+        ab_valid_q     <= forced || ab_due || ab_pull;
+        ab_class_q     <= ab_class_next;
+        pb_valid_q     <= forced || pb_due || pb_pull;
+        pb_class_q     <= pb_class_next;
+        settle_valid_q <= settle;
+        pref_set_q     <= pref_set_next;
+        forced_set_q   <= forced_set_next;
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Outputs
+    // -------------------------------------------------------------------------
+    assign cand.valid[r]       = out_valid;
+    assign cand.klass[r]       = out_class;
+    assign cand.cmd[r]         = per_bank ? CMD_REFSB : CMD_REFAB;
+    assign cand.banks[r]       = out_banks;
+    assign cand.row[r]         = '0;
+    assign rank.round_done[r]  = round_q;
+    assign rank.forced[r]      = out_forced;
+    assign block.drain_next[r] = (active && out_forced && !drain_release) ? out_banks : '0;
+  end
+
+endmodule
