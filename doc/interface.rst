@@ -279,19 +279,23 @@ it covers, so it clears several requests at once. The candidate is class 1 if
 no covered bank is at or above RAA_MMT and class 2 otherwise. A set with a bank
 at the ceiling is chosen before a set without one.
 
-Nothing raises a count that is at or above the RAA_MMT in force, except an ACT
-that breaks the lane rules. This is the invariant that the ceiling assertion
+Nothing raises a count that is at or above the RAA_MMT in force in this or the
+previous cycle, except an ACT that breaks the lane rules. The previous cycle
+matters only after a commit that lowers RAA_MMT, because the block from the new
+value reaches the mask one cycle after the load. This is the invariant that the ceiling assertion
 checks.
 
 5.4 VRR reservation (tracker build)
 -----------------------------------
 
 While a VRR to a bank is in the output register, one count of that bank is
-reserved: the bank is blocked if count + 1 is at or above RAA_MMT, and its VRR
-candidates are eligible only while count, plus VRRs handshaken but not yet
-counted, plus the reservation, is below RAA_MMT. The reservation is released
-when the VRR is counted or replaced. So a waiting VRR can never push a count
-past the ceiling.
+reserved: the bank is blocked if count + 1 is at or above RAA_MMT. A VRR
+candidate is eligible only while count, plus VRRs handshaken but not yet
+counted, plus the reservation, plus one, is below RAA_MMT. The extra one leaves
+room for a legal ACT in the cycle between the eligibility check and the
+reservation reaching the mask, which TRK_ACT_SPACING limits to one ACT. The
+reservation is released when the VRR is counted or replaced. So a waiting VRR
+can never push a count past the ceiling.
 
 6. Refresh credit and deadline classes
 ======================================
