@@ -14,5 +14,7 @@ rtl/crn_act_account.sv
 rtl/crn_cmd_arbiter.sv
 rtl/crn_bank_guard.sv
 rtl/crn_ram_1r1w.sv
+rtl/crn_trk_pipe.sv
+rtl/crn_vrr_gen.sv
 rtl/crn_hot_row_tracker.sv
 rtl/crn_rfm_engine.sv

@@ -17,6 +17,7 @@ module crn_account_tb;
   localparam int WATCHDOG = 10_000_000;
 
   int unsigned     seed;
+  string           test_name;
   int              cycles;
   int              cycle;
   int              errors;
@@ -721,7 +722,10 @@ module crn_account_tb;
   initial begin
     int reset_at;
 
-    if (!$value$plusargs("seed=%d", seed)) begin
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "account_random";
+    end
+    if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
     model_off = $test$plusargs("model_off");
@@ -776,7 +780,7 @@ module crn_account_tb;
 
   initial begin
     #(longint'(WATCHDOG) * 10);
-    $display("FAIL: cycle watchdog expired");
+    $display("TEST %s FAILED: cycle watchdog expired", test_name);
     $fatal(1);
   end
 
@@ -813,10 +817,11 @@ module crn_account_tb;
     need("hold released", hit_hold_exit);
     need("reset under traffic", hit_reset_traffic);
     if (errors == 0) begin
-      $display("PASS: crn_account_tb seed %0d, %0d cycles", seed, cycle);
+      $display("crn_account_tb: seed %0d, %0d cycles", seed, cycle);
+      $display("TEST %s PASSED", test_name);
       $finish;
     end else begin
-      $display("FAIL: crn_account_tb seed %0d, %0d errors", seed, errors);
+      $display("TEST %s FAILED: %0d errors", test_name, errors);
       $fatal(1);
     end
   endtask

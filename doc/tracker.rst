@@ -1,0 +1,255 @@
+.. ============================================================================
+.. tracker.rst : hot-row tracker design note
+.. ============================================================================
+
+==============================
+Hot-row tracker design note
+==============================
+
+1. Design
+=========
+
+The tracker build adds ``crn_hot_row_tracker``, which counts activations per
+row in a 16-entry table per bank and sends victim-row refreshes (VRR) for the
+row that leads a bank's table once per period. Its rules at the ports are
+given in section 11 of the interface specification. This note gives the
+structure, the timing budget, the memory mapping and the derivation of the
+activation bound.
+
+The unit has one table pipeline per rank (``crn_trk_pipe``) and one victim
+generator per rank (``crn_vrr_gen``). The ACT lanes are registered on entry.
+Each pipeline takes one activation per cycle, a lane ACT or, in a cycle
+without one, the head of a four-entry queue of issued VRRs.
+
+2. Pipeline
+===========
+
+2.1 Stages
+----------
+
+The stages of one rank are listed below, for an activation entered in cycle
+*c*.
+
+=====  =======  ================================================================
+Stage  Cycle    Work
+=====  =======  ================================================================
+0      *c*      lane select or queue head, RAM read address, fresh bit
+1      *c* + 1  RAM data, row compare, count increments, two levels of the
+                minimum and maximum trees
+2      *c* + 2  last two tree levels, updated entry and its new count
+3      *c* + 3  new maximum, mitigation or hold, normalization, write word
+4      *c* + 4  RAM write, mitigation and hold to the victim generator
+=====  =======  ================================================================
+
+The maximum tree works on the counts read. The update raises exactly one
+entry by one, so stage 3 finds the new maximum with one comparison between
+the old maximum and the updated entry. The tie order enters the trees as a
+4-bit key (the entry's distance from the tie pointer, inverted) below the
+count. Each minimum node carries the count and the count plus one, so the
+miss count needs no adder after the tree. Normalization needs no tree either,
+because the minimum is 32,768 or more exactly when every count has its top
+bit set, and then clearing the top bits subtracts 32,768.
+
+2.2 Hazards
+-----------
+
+A lane ACT is written four cycles after it is entered and the next lane ACT to
+the same bank is entered at least TRK_ACT_SPACING = 8 cycles later, so lane
+updates need neither forwarding nor the RAM bypass. A read and a write of one
+word never meet in one cycle: a VRR activation waits until no activation of
+its bank is in flight, and a lane ACT to the bank of a VRR activation in
+flight cancels that activation, which is retried. The RAM wrapper therefore
+has no bypass, which saves a 558-bit register per rank.
+
+2.3 Timing budget
+-----------------
+
+The budget per stage at the slow corner (period 2.083 ns) is estimated below
+from a 16-bit compare of about 0.55 ns and a 2:1 multiplexer of about 0.1 ns.
+These are estimates. No synthesis timing report of the unit exists yet.
+
+=====  ===================================================  ==========
+Stage  Longest path                                         Estimate
+=====  ===================================================  ==========
+1      RAM clock-to-data 0.22 ns, fresh gate, tie distance,  1.8 ns
+       two levels of 20-bit compare and select
+2      two levels of 16-bit compare and select, entry       1.5 ns
+       select
+3      20-bit compare, entry decode, count select,           1.3 ns
+       16-input AND, top-bit clear
+=====  ===================================================  ==========
+
+3. Memory
+=========
+
+Each rank's table is 32 words of 558 bits (16 entries of 18-bit row and
+16-bit count, a 10-bit period and a 4-bit tie pointer), 17,856 bits, behind
+``crn_ram_1r1w``. The wrapper keeps arrays of up to 4,096 bits in flops and
+maps larger arrays of up to 32 words onto 32x46 one-read one-write register
+files placed side by side. A table takes 13 macros (598 bits, the last 40
+bits unused), and the unit takes 52. The RAM contents are never reset. A
+fresh bit per bank, set by reset and while TRK_EN is 0, makes the pipeline
+read the word as zero until the bank's first write.
+
+The simulation model of the macro (``crn_fakeregfile_model.sv``) has the
+macro's name and pins, so that synthesis maps the wrapper onto the macro. It
+must stay out of the synthesis file list. It writes with the bit mask, reads
+into a register when read is enabled and returns unknown data otherwise.
+
+4. Activation bound
+===================
+
+4.1 Notation
+------------
+
+Take one bank with *k* = 16 entries and period *T*. A round is the run of
+activations entered between two mitigations. A round holds at most
+*T*\ :sub:`e` = *T* + 2\ *R* activations: *T* end the period, and if a
+mitigation is still pending the bank is held, so only the at most 2\ *R* VRR
+activations of that mitigation are entered before the deferred mitigation.
+Let *m*\ (*t*) be the table minimum, and define the virtual count of row *x*
+as its count if the table holds it and *m*\ (*t*) otherwise.
+
+4.2 Minimum and virtual count
+-----------------------------
+
+The minimum never falls. A hit or a miss never lowers it, a mitigation sets an
+entry to the minimum read before the update, and normalization shifts every
+count and the minimum together, so the argument below works on counts without
+normalization. Let row *x* be mitigated at time *t*\ :sub:`0`, so its count
+becomes *m*\ (*t*\ :sub:`0`). From then on every activation of *x* raises its
+virtual count by at least one: a hit adds one, an evicted row was at the
+minimum and re-enters at the minimum plus one, and the minimum does not fall.
+Hence, for *A*\ :sub:`x` the activations of *x* since *t*\ :sub:`0`,
+
+    *A*\ :sub:`x` <= (virtual count of *x* - *m*\ (*t*)) + (*m*\ (*t*) - *m*\ (*t*\ :sub:`0`)).
+
+The first term is the spread of *x* above the minimum, the second the growth
+of the minimum.
+
+4.3 Spread term
+---------------
+
+Relative to the minimum, the table is the following game on *k* cups, of
+which the lowest is always empty: in every round at most *T*\ :sub:`e` units
+are added (an activation adds one to the entry it updates, and a miss adds
+one to the entry at the minimum), any rise of the minimum lowers every cup
+alike, and at the end of the round the fullest cup is emptied. Let *S*\
+:sub:`j` be the sum of the *j* fullest cups after a round. The fullest cup
+holds at least the mean of the *j* + 1 fullest, so
+
+    *S*\ :sub:`j` (next) <= (*S*\ :sub:`j+1` + *T*\ :sub:`e`) *j* / (*j* + 1).
+
+Because the lowest cup is empty, *S*\ :sub:`15` is the total, and the
+recurrence at *j* = 15 keeps *S*\ :sub:`15` <= 15 *T*\ :sub:`e`. Working down
+gives *S*\ :sub:`j` <= *T*\ :sub:`e` *j* (1 + 1/(*j*\ +1) + ... + 1/15), so
+after a mitigation no entry exceeds the minimum by more than *T*\ :sub:`e`
+*H*\ :sub:`15` = 3.318 *T*\ :sub:`e`, and within a round by more than *T*\
+:sub:`e` (*H*\ :sub:`15` + 1).
+
+4.4 Growth of the minimum
+-------------------------
+
+Every count is at least the minimum, so 16 *m* is at most the sum of the
+counts. The sum grows by one per activation and exceeds 16 *m* by at most 16
+*T*\ :sub:`e` (section 4.3), so over *N* activations of the bank the minimum
+grows by at most *N* / 16 + *T*\ :sub:`e`.
+
+4.5 Bound at the device
+-----------------------
+
+A victim is refreshed by the VRRs of its aggressor's mitigation, which follow
+the mitigation by the service time. During that time the aggressor gains at
+most one more period, because the bank is then held, plus its 2\ *R* VRR
+activations, plus six activations that the device has seen and the table not
+yet (one lane ACT in the pipeline and up to five VRRs in the queue or in
+flight). Adding the three
+terms gives the bound of section 11.7 of the interface specification:
+
+    *B* = *T*\ :sub:`e` (*H*\ :sub:`15` + 1) + (*T* + 2\ *R* + 6) + *T*\ :sub:`e` + *N* / 16
+
+with *N* the activations of the bank since the later of the table's last
+reset and the victim's last normal refresh. The terms at the reset values
+(*T* = 64, *R* = 2, *T*\ :sub:`e` = 68) are listed below.
+
+=========================  ===========================  ===========
+Term                       Formula                      Value
+=========================  ===========================  ===========
+spread                     *T*\ :sub:`e` (*H*\ :sub:`15`  294
+                           + 1)
+service                    *T* + 2\ *R* + 6             74
+minimum offset             *T*\ :sub:`e`                68
+minimum growth             *N* / 16                     *N* / 16
+=========================  ===========================  ===========
+
+4.6 The minimum-growth term
+---------------------------
+
+The growth term cannot be dropped. Take *T* = 64 and 16 rows with equal
+counts. In every period row *A* gets three ACTs, 14 rows get four and one row,
+chosen in turn, gets five. The row with five is mitigated each period, and
+*A*, always lowest, is never selected, while its count rises with the minimum.
+The ``adversarial`` unit test runs this pattern. With VRR activations entered
+into the table the pattern is disturbed but not defeated: in a 200,000-cycle
+run (seed 3) *A* was mitigated once and gained 867 activations since a victim
+refresh, twice the 436 of the first three terms and below the full bound of
+1,667.
+
+The tracker keeps the rule of the architecture. Two changes within the same
+table were considered and not taken. Mitigating entries in turn, besides the
+maximum, does not bound *A*: a row at the minimum can be evicted and re-enter
+in the slot just mitigated, so it can stay clear of the turn. Resetting a
+mitigated entry to zero instead of the minimum lowers the minimum, and an
+evicted row then re-enters below its true count, which breaks section 4.2.
+Only the normal refresh of the victim bounds the growth term. Over a 64 ms
+window at one activation per bank every tRC (about 22 cycles, 1.4 million
+activations) the term is about 87,000, so the tracker protects only devices
+whose threshold is above that, or traffic that does not keep a row just below
+the table's leaders. More entries per bank reduce the term in proportion.
+
+4.7 Device threshold in the tests
+---------------------------------
+
+The unit testbench checks every activation against *B* rounded up, with *N*
+the activations of the bank counted by its device model since the start of
+the run or the last tracker reset. The device model counts lane ACTs and VRRs
+exactly, and a VRR refreshes its own row. Normal refresh is not modelled in
+the unit test, so *N* runs over the whole test. A top-level test uses the same
+formula with *N* the largest activation count of any bank in its run. For
+example, a 200,000-cycle run that keeps one bank at the spacing limit has *N*
+of at most 25,000 lane ACTs plus their VRRs, and a threshold of about 2,100.
+
+5. Verification
+===============
+
+The unit testbench ``dv/unit/crn_tracker_tb.sv`` drives the tracker alone. Its
+table model is written from section 11 of the interface specification and
+predicts every VRR row, its order per bank, its class and every ``hold_next``
+bit in every cycle, including the cycle-exact entry, cancellation and retry of
+VRR activations. A scheduler model takes candidates, withholds them at random
+and keeps the urgent bound, and a device model checks the bound of section
+4.5. The table model also checks that its spread stays within *T*\ :sub:`e`
+(*H*\ :sub:`15` + 1). The tests are listed below.
+
+=============  ===============================================================
+Test           Traffic
+=============  ===============================================================
+spacing        two banks per rank hammered at the spacing limit, TVRR of 2
+               cycles so that VRR activations are cancelled and retried
+random         random rows, ranks and banks, random period, radius and
+               ROW_MAX, rows at 0 and ROW_MAX
+decoy          16 aggressors per bank mixed with unique decoy rows
+ties           16 rows in turn, so that counts tie and the tie pointer rotates
+adversarial    the pattern of section 4.6
+hold           a scheduler that withholds class-1 VRRs, period 16, radius 4
+reset          reset in mid-traffic, an ACT in the first cycle after it
+trk_off        TRK_EN cleared and set again on one rank, another rank in
+               self-refresh for a while
+vrr_ok         ``vrr_ok`` dropped for random banks and times
+=============  ===============================================================
+
+The assertions are in ``dv/sva/crn_hot_row_tracker_sva.sv`` (lane rules, the
+candidate and the hold) and ``dv/sva/crn_trk_pipe_sva.sv`` (single hit, no
+count wrap, no read and write of one word in a cycle, the VRR queue). The
+lane-rule assertions are switched off with ``+crn_act_errors`` in tests that
+break those rules on purpose.
