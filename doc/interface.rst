@@ -74,7 +74,8 @@ SLOTS_PER_ROUND               4        credit slots in one refresh round
 
 "Cycle *t*" is the clock period whose closing rising edge samples the inputs
 of cycle *t*. A register written from inputs of cycle *t* shows its new value
-in cycle *t* + 1. Every output is driven from a register.
+in cycle *t* + 1. Every output is driven from a register. ``pready`` and
+``irq`` are in addition gated by ``rst_n``.
 
 2. Ports
 ========
@@ -473,8 +474,9 @@ if it entered self-refresh from DISABLED.
 7.4 Reset
 ---------
 
-While ``rst_n`` is low ``req_valid``, ``sr_ack``, ``irq`` and ``pready`` are low
-and every ``blocked`` bit is high. In the first cycle after reset ``pready`` is
+From the first clock edge that samples ``rst_n`` low until reset ends,
+``req_valid`` and ``sr_ack`` are low and every ``blocked`` bit is high.
+``pready`` and ``irq`` are low whenever ``rst_n`` is low. In the first cycle after reset ``pready`` is
 still low, so an APB access in that cycle gets one wait state. Every register
 returns to its reset value and every rank to DISABLED. RAM contents are not
 reset; the tracker marks every table empty instead. The block has one clock
@@ -587,7 +589,14 @@ RFM_COUNT_r     31:0     COUNT           0             wraps at 2^32
 VRR_COUNT_r     31:0     COUNT           0             wraps at 2^32
 ==============  =======  ==============  ============  =====================================================
 
-For LATE_REFRESH and URGENT_LATE only the RANK field is captured, and for
+The outcome of a transfer (refusal and read data) is decided in its setup
+phase. A commit write counts in its own cycle, so a rank already at its
+boundary loads at once and never shows COMMIT_PENDING. A rank that becomes
+DISABLED drops its pending bit. ``prdata`` is zero outside a read access phase
+and after PSLVERR.
+
+For LATE_REFRESH and URGENT_LATE only the RANK field is captured (the
+lowest-numbered rank when several ranks raise LATE_REFRESH together), and for
 URGENT_LATE the command code is placed in ROW bits 2:0. A write of CTRL with
 COMMIT = 1 while a commit is pending is accepted and has no further effect.
 
