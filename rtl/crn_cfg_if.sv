@@ -7,8 +7,7 @@ interface crn_cfg_if;
 
   cfg_t                 active [NUM_RANKS];
   logic [NUM_RANKS-1:0] rank_en;
-  logic [NUM_RANKS-1:0] commit_pending;
 
-  modport regs(output active, output rank_en, output commit_pending);
-  modport unit(input active, input rank_en, input commit_pending);
+  modport regs(output active, output rank_en);
+  modport unit(input active, input rank_en);
 endinterface

@@ -553,7 +553,6 @@ module crn_regs
   end
 
   assign cfg.rank_en        = rank_en_q;
-  assign cfg.commit_pending = pending_q;
 
   // ---------------------------------------------------------------------------
   // Errors and captures
