@@ -1,0 +1,75 @@
+# =============================================================================
+# Makefile : Cornet-RFM lint, test and synthesis targets
+# =============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+TOP       := crn_rfm_engine
+BUILDS    := base tracker
+BUILD_DIR := build
+JOBS      ?= $(shell nproc)
+
+BASE_F       ?= rtl/base.f
+TRACKER_F    ?= rtl/tracker.f
+TB_F         ?= dv/tb.f
+UNIT_DIR     ?= dv/unit
+TEST_LIST    ?= dv/tests/list.txt
+KNOWN_ISSUES ?= dv/tests/known_issues.txt
+LINT_WAIVERS ?= rtl/lint_waivers.vlt
+
+# Simulation model of the register-file macro behind the RAM wrapper. The
+# tracker build's file list leaves it out so that synthesis maps the macro;
+# lint reads it, and the testbench's tracker list brings it to the tests.
+MACRO_MODELS ?= dv/models/fakeregfile_32x46.sv
+MACROS       := fakeregfile_32x46
+TRACKER_TB_F ?= dv/tb/tracker.f
+
+RTL_F_base         = $(BASE_F)
+RTL_F_tracker      = $(TRACKER_F)
+MODELS_base        =
+MODELS_tracker     = $(MACRO_MODELS)
+TRACKER_EN_base    = 0
+TRACKER_EN_tracker = 1
+
+export BASE_F TRACKER_F TRACKER_TB_F TB_F UNIT_DIR TEST_LIST KNOWN_ISSUES LINT_WAIVERS JOBS
+
+.PHONY: ci lint test clean
+
+ci: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+
+lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(TOP) -GTRACKER_EN=$(TRACKER_EN_$*) \
+	  $(LINT_WAIVERS) -f $(RTL_F_$*) $(MODELS_$*)
+	@echo "lint $*: Verilator -Wall clean"
+
+# A unique case keeps its default arm so that every output has a value in
+# the unused encodings; unique still checks that no two arms overlap.
+SLANG_WAIVERS := -Wno-case-redundant-default
+
+lint-slang-%:
+	slang --quiet --top $(TOP) -G TRACKER_EN=$(TRACKER_EN_$*) -Wextra -Werror \
+	  $(SLANG_WAIVERS) -f $(RTL_F_$*) $(MODELS_$*)
+	@echo "lint $*: slang -Wextra clean"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	dv/run_tests.sh verilator
+
+# -----------------------------------------------------------------------------
+# Synthesis, elaboration checks and the simulator's test run
+# -----------------------------------------------------------------------------
+include tools/flow.mk
+
+clean:
+	rm -rf $(BUILD_DIR)

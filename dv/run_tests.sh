@@ -1,0 +1,348 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : build the testbenches and run the test list
+# =============================================================================
+
+set -uo pipefail
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+SELF=$(realpath "${BASH_SOURCE[0]}")
+ROOT=$(dirname "$(dirname "$SELF")")
+cd "$ROOT"
+
+BASE_F=${BASE_F:-rtl/base.f}
+TRACKER_F=${TRACKER_F:-rtl/tracker.f}
+TRACKER_TB_F=${TRACKER_TB_F-dv/tb/tracker.f}
+TB_F=${TB_F:-dv/tb.f}
+UNIT_DIR=${UNIT_DIR:-dv/unit}
+TEST_LIST=${TEST_LIST:-dv/tests/list.txt}
+KNOWN_ISSUES=${KNOWN_ISSUES:-dv/tests/known_issues.txt}
+LINT_WAIVERS=${LINT_WAIVERS:-rtl/lint_waivers.vlt}
+JOBS=${JOBS:-$(nproc)}
+TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
+TB_TOP=crn_tb
+
+ERROR_PATTERN='^(\[[0-9]+\] )?(%Error|%Fatal|ERROR|FATAL|Error:|Fatal:)'
+RESULT_PATTERN='^TEST [^ ]+ (PASSED|FAILED)'
+
+# -----------------------------------------------------------------------------
+# Verilator backend
+# -----------------------------------------------------------------------------
+# Another simulator plugs in as an executable script named on the command
+# line in place of "verilator". It is called as "SCRIPT build DIR TOP
+# TRACKER_EN FILELIST" (TRACKER_EN is - for a unit testbench) and "SCRIPT run
+# DIR TEST SEED", the same as the two functions below.
+verilator_build() {
+  local dir=$1 top=$2 tracker_en=$3 filelist=$4
+  local params=()
+  [[ $tracker_en != - ]] && params=(-GTRACKER_EN="$tracker_en")
+  verilator --binary --timing --assert \
+    --x-assign unique --x-initial unique \
+    -j "$JOBS" -Mdir "$dir/obj" -o sim \
+    --top-module "$top" "${params[@]}" \
+    "$LINT_WAIVERS" -f "$filelist"
+}
+
+verilator_run() {
+  local dir=$1 test=$2 seed=$3
+  "$dir/obj/sim" +TEST="$test" +SEED="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed"
+}
+
+# Internal entry points used by the parallel workers
+case "${1:-}" in
+  --verilator)
+    shift
+    action=$1
+    shift
+    "verilator_$action" "$@"
+    exit $?
+    ;;
+  --run-one)
+    shift
+    mode=run_one
+    ;;
+  "")
+    echo "usage: $0 verilator | BACKEND_SCRIPT" >&2
+    exit 2
+    ;;
+  *)
+    mode=main
+    ;;
+esac
+
+# -----------------------------------------------------------------------------
+# One test: run, judge, write a result record
+# -----------------------------------------------------------------------------
+run_one() {
+  local out=$1 build=$2 test=$3 seed=$4
+  local dir="$out/$(build_dir_name "$build")"
+  local log="$dir/$test.$seed.log"
+  local record="$dir/$test.$seed.result"
+  local status reason rc start end
+
+  if [[ ! -f $dir/build.ok ]]; then
+    printf 'FAIL\t%s\tbuild failed, see %s\n' 0 "$dir/build.log" > "$record"
+    return 0
+  fi
+
+  start=$EPOCHREALTIME
+  timeout -k 10 "$TEST_TIMEOUT" "${BACKEND[@]}" run "$dir" "$test" "$seed" \
+    < /dev/null > "$log" 2>&1
+  rc=$?
+  end=$EPOCHREALTIME
+
+  # A pass needs exit status 0, one result line, which passes this test, and
+  # no error line
+  local results errors
+  results=$(grep -E "$RESULT_PATTERN" "$log")
+  errors=$(grep -E "$ERROR_PATTERN" "$log" | head -1)
+  local result_count
+  result_count=$(grep -cE "$RESULT_PATTERN" "$log")
+
+  status=FAIL
+  if [[ $rc -eq 124 || $rc -eq 137 ]]; then
+    reason="timed out after ${TEST_TIMEOUT} s"
+  elif [[ -n $errors ]]; then
+    reason="error: $errors"
+  elif [[ $result_count -eq 0 ]]; then
+    reason="no result line (exit $rc)"
+  elif [[ $result_count -gt 1 ]]; then
+    reason="$result_count result lines"
+  elif [[ $results != "TEST $test PASSED" ]]; then
+    reason=$results
+  elif [[ $rc -ne 0 ]]; then
+    reason="exit status $rc"
+  else
+    status=PASS
+    reason=
+  fi
+
+  printf '%s\t%s\t%s\n' "$status" "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.1f", b - a }')" \
+    "$(printf '%s' "$reason" | tr '\t\n' '  ' | cut -c1-200)" > "$record"
+}
+
+build_dir_name() {
+  echo "${1//:/_}"
+}
+
+if [[ $mode == run_one ]]; then
+  sim=$1
+  shift
+  if [[ $sim == verilator ]]; then
+    BACKEND=("$SELF" --verilator)
+  else
+    BACKEND=("$sim")
+  fi
+  run_one "$@"
+  exit 0
+fi
+
+# -----------------------------------------------------------------------------
+# Main: read the lists
+# -----------------------------------------------------------------------------
+SIM=$1
+if [[ $SIM == verilator ]]; then
+  BACKEND=("$SELF" --verilator)
+  SIM_NAME=verilator
+  command -v verilator > /dev/null || { echo "verilator not found on PATH" >&2; exit 1; }
+else
+  [[ -x $SIM ]] || { echo "backend $SIM is not an executable script" >&2; exit 1; }
+  BACKEND=("$SIM")
+  SIM_NAME=$(basename "$SIM" .sh)
+fi
+
+OUT=${TEST_OUT:-build/tests/$SIM_NAME}
+mkdir -p "$OUT"
+exec 9> "$OUT/lock"
+flock -n 9 || { echo "another test run is using $OUT" >&2; exit 1; }
+
+list_errors=()
+declare -a tests=()
+declare -A listed=()
+declare -A known=()
+
+list_source=$TEST_LIST
+if [[ ! -f $TEST_LIST ]]; then
+  list_errors+=("$TEST_LIST not found")
+  list_source=/dev/null
+fi
+
+line_number=0
+while IFS= read -r line || [[ -n $line ]]; do
+  line_number=$((line_number + 1))
+  [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
+  read -r build test seed extra <<< "$line"
+  if [[ -n ${extra:-} || -z ${seed:-} ]] \
+    || [[ ! $build =~ ^(base|tracker|unit:[A-Za-z_][A-Za-z0-9_]*)$ ]] \
+    || [[ ! $test =~ ^[A-Za-z0-9_]+$ ]] || [[ ! $seed =~ ^[1-9][0-9]*$ ]]; then
+    list_errors+=("$TEST_LIST:$line_number: cannot read \"$line\"")
+    continue
+  fi
+  # Seed 0 would ask Verilator for a random seed, and the run would not repeat
+  key="$build $test $seed"
+  if [[ -n ${listed[$key]:-} ]]; then
+    list_errors+=("$TEST_LIST:$line_number: \"$key\" listed twice")
+    continue
+  fi
+  listed[$key]=1
+  tests+=("$key")
+done < "$list_source"
+
+if [[ -f $KNOWN_ISSUES ]]; then
+  line_number=0
+  while IFS= read -r line || [[ -n $line ]]; do
+    line_number=$((line_number + 1))
+    [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
+    read -r build test seed reason <<< "$line"
+    if [[ -z ${reason:-} ]]; then
+      list_errors+=("$KNOWN_ISSUES:$line_number: cannot read \"$line\" (build test seed reason)")
+      continue
+    fi
+    key="$build $test $seed"
+    if [[ -z ${listed[$key]:-} ]]; then
+      list_errors+=("$KNOWN_ISSUES:$line_number: \"$key\" is not in $TEST_LIST")
+      continue
+    fi
+    known[$key]=$reason
+  done < "$KNOWN_ISSUES"
+fi
+
+# -----------------------------------------------------------------------------
+# Build each testbench once
+# -----------------------------------------------------------------------------
+declare -A builds=()
+for key in "${tests[@]}"; do
+  builds[${key%% *}]=1
+done
+
+make_filelist() {
+  # Joins the lists, drops comments and repeated files, keeps the order
+  cat "$@" | sed -e 's#//.*##' -e 's/#.*//' -e 's/[[:space:]]*$//' \
+    | awk 'NF && !seen[$0]++'
+}
+
+# Builds run side by side, and each build's tests join the run queue as soon
+# as that build ends, so short builds do not wait for long ones.
+start_build() {
+  local build=$1
+  local dir="$OUT/$(build_dir_name "$build")"
+  local top tracker_en lists=() list key begin
+  mkdir -p "$dir"
+  rm -f "$dir/build.ok" "$dir"/*.result "$dir"/*.log
+  case $build in
+    base)
+      top=$TB_TOP tracker_en=0 lists=("$BASE_F" "$TB_F")
+      ;;
+    tracker)
+      # The tracker's own testbench files (macro model, checkers), if any
+      top=$TB_TOP tracker_en=1 lists=("$TRACKER_F" "$TB_F")
+      if [[ -n $TRACKER_TB_F && -f $TRACKER_TB_F ]]; then
+        lists=("$TRACKER_F" "$TRACKER_TB_F" "$TB_F")
+      fi
+      ;;
+    unit:*)
+      top=${build#unit:} tracker_en=- lists=("$UNIT_DIR/$top.f")
+      ;;
+  esac
+  (
+    begin=$(date +%s)
+    missing=
+    for list in "${lists[@]}"; do
+      [[ -f $list ]] || missing=$list
+    done
+    if [[ -n $missing ]]; then
+      echo "file list $missing not found" > "$dir/build.log"
+    else
+      make_filelist "${lists[@]}" > "$dir/files.f"
+      if timeout -k 10 "$BUILD_TIMEOUT" "${BACKEND[@]}" build "$dir" "$top" "$tracker_en" \
+        "$dir/files.f" < /dev/null > "$dir/build.log" 2>&1; then
+        touch "$dir/build.ok"
+      fi
+    fi
+    if [[ -f $dir/build.ok ]]; then
+      echo "built $build in $(($(date +%s) - begin)) s"
+    else
+      echo "BUILD FAILED $build after $(($(date +%s) - begin)) s, last lines of $dir/build.log:"
+      tail -n 20 "$dir/build.log" | sed 's/^/  | /'
+    fi
+    for key in "${tests[@]}"; do
+      [[ ${key%% *} == "$build" ]] && printf '%s\n' "$key" >&3
+    done
+  ) &
+  build_pids+=($!)
+}
+
+# -----------------------------------------------------------------------------
+# Build and run
+# -----------------------------------------------------------------------------
+run_start=$(date +%s)
+queue="$OUT/queue"
+rm -f "$queue"
+mkfifo "$queue"
+xargs -r -P "$JOBS" -L 1 "$SELF" --run-one "$SIM" "$OUT" < "$queue" &
+runner_pid=$!
+exec 3> "$queue"
+
+build_pids=()
+for build in $(printf '%s\n' "${!builds[@]}" | sort); do
+  start_build "$build"
+done
+if [[ ${#build_pids[@]} -gt 0 ]]; then
+  wait "${build_pids[@]}"
+fi
+exec 3>&-
+wait "$runner_pid"
+rm -f "$queue"
+echo "built ${#builds[@]} testbench(es) and ran ${#tests[@]} test(s) with $SIM_NAME on $JOBS jobs in $(($(date +%s) - run_start)) s"
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+passed=0
+failed=0
+known_passed=0
+known_failed=0
+for key in "${tests[@]}"; do
+  read -r build test seed <<< "$key"
+  record="$OUT/$(build_dir_name "$build")/$test.$seed.result"
+  if [[ -f $record ]]; then
+    IFS=$'\t' read -r status seconds reason < "$record"
+  else
+    status=FAIL seconds=0 reason="no result record"
+  fi
+  label=$status
+  if [[ -n ${known[$key]:-} ]]; then
+    if [[ $status == PASS ]]; then
+      label="KNOWN ISSUE (passed)"
+      known_passed=$((known_passed + 1))
+    else
+      label="KNOWN ISSUE (failed)"
+      known_failed=$((known_failed + 1))
+    fi
+    reason="${reason:+$reason; }known issue: ${known[$key]}"
+  elif [[ $status == PASS ]]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-20s %-22s %-28s seed %-6s %7s s  %s\n' \
+    "$label" "$build" "$test" "$seed" "$seconds" "$reason"
+done
+
+for message in "${list_errors[@]}"; do
+  echo "LIST ERROR $message"
+  failed=$((failed + 1))
+done
+
+if [[ ${#tests[@]} -eq 0 && -f $TEST_LIST ]]; then
+  echo "LIST ERROR $TEST_LIST holds no test"
+  failed=$((failed + 1))
+fi
+
+echo "known issues: $((known_passed + known_failed)) ($known_failed failed, $known_passed passed), not counted below"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

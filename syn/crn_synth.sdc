@@ -1,0 +1,9 @@
+# =============================================================================
+# crn_synth.sdc : exceptions that hold only before placement
+# =============================================================================
+
+# Read after crn.sdc by synthesis only. The synchronous reset reaches every
+# control register and stays unbuffered until placement, so its fan-out would
+# set the slack of the whole block. It is timed again in layout, where the
+# tree has been built.
+set_false_path -from [get_ports rst_n]
