@@ -1,0 +1,145 @@
+// =============================================================================
+// crn_cmd_arbiter_sva.sv : request port and issue rules of the arbiter
+// =============================================================================
+
+module crn_cmd_arbiter_sva
+  import crn_pkg::*;
+#(
+    parameter int SOURCES = 3 * NUM_RANKS
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   req_ready,
+    input logic                   req_valid,
+    input logic                   req_urgent,
+    input logic [            2:0] req_cmd,
+    input logic [ RANK_WIDTH-1:0] req_rank,
+    input logic [      BANKS-1:0] req_banks,
+    input logic [  ROW_WIDTH-1:0] req_row,
+    input logic                   hs,
+    input logic                   ev_valid,
+    input logic [            2:0] ev_cmd,
+    input logic [ RANK_WIDTH-1:0] ev_rank,
+    input logic [      BANKS-1:0] ev_banks,
+    input logic [  ROW_WIDTH-1:0] ev_row,
+    input logic [TOTAL_BANKS-1:0] window,
+    input logic [    SOURCES-1:0] held,
+    input logic                   urgent_late
+);
+
+  localparam int PAYLOAD_WIDTH = 3 + RANK_WIDTH + BANKS + ROW_WIDTH;
+
+  logic [PAYLOAD_WIDTH-1:0] payload;
+  logic [        BANKS-1:0] rank_window;
+  logic                     urgent_wait;
+
+  assign payload     = {req_cmd, req_rank, req_banks, req_row};
+  assign rank_window = window[req_rank*BANKS+:BANKS];
+  assign urgent_wait = req_valid && req_urgent && !req_ready;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |=> !req_valid && !ev_valid && !urgent_late && (held == '0));
+
+  // ---------------------------------------------------------------------------
+  // Windows
+  // ---------------------------------------------------------------------------
+  a_valid_no_window :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> (req_banks & rank_window) == '0);
+
+  a_hs_no_window :
+  assert property (@(posedge clk) disable iff (!rst_n) hs |-> (req_banks & rank_window) == '0);
+
+  // ---------------------------------------------------------------------------
+  // Handshake stability
+  // ---------------------------------------------------------------------------
+  a_hs_def :
+  assert property (@(posedge clk) disable iff (!rst_n) hs == (req_valid && req_ready));
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid);
+
+  // Payload changes only when a non-urgent request is replaced by an urgent one
+  a_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> $stable(
+      payload
+  ) || ($past(
+      !req_urgent
+  ) && req_urgent));
+
+  a_urgent_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_urgent && !req_ready |=> req_urgent && $stable(
+      payload
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Issue event
+  // ---------------------------------------------------------------------------
+  a_event_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hs |=> ev_valid && ({ev_cmd, ev_rank, ev_banks, ev_row} == $past(
+      payload
+  )));
+
+  a_event_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !hs |=> !ev_valid);
+
+  // ---------------------------------------------------------------------------
+  // Sources
+  // ---------------------------------------------------------------------------
+  a_held_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      held
+  ) && ((held != '0) == req_valid));
+
+  // A handshaken source is not shown again before its issue event has
+  // reached it, so no candidate goes out twice.
+  for (genvar s = 0; s < SOURCES; s++) begin : g_source
+    a_no_duplicate :
+    assert property (@(posedge clk) disable iff (!rst_n) hs && held[s] |=> !held[s] ##1 !held[s]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Urgent deadline
+  // ---------------------------------------------------------------------------
+  sequence s_urgent_start;
+    req_valid && req_urgent && !$past(
+        req_valid && req_urgent && !req_ready
+    );
+  endsequence
+
+  a_urgent_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_urgent_start ##0 urgent_wait [* T_URGENT_MAX] |=> urgent_late);
+
+  a_urgent_late_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) urgent_late |-> $past(urgent_wait));
+
+  a_urgent_late_once :
+  assert property (@(posedge clk) disable iff (!rst_n) urgent_late |=> !urgent_late);
+
+endmodule
+
+bind crn_cmd_arbiter crn_cmd_arbiter_sva u_crn_cmd_arbiter_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_ready  (req_ready),
+    .req_valid  (issue.req_valid),
+    .req_urgent (issue.req_urgent),
+    .req_cmd    (issue.req_cmd),
+    .req_rank   (issue.req_rank),
+    .req_banks  (issue.req_banks),
+    .req_row    (issue.req_row),
+    .hs         (issue.hs),
+    .ev_valid   (issue.ev_valid),
+    .ev_cmd     (issue.ev_cmd),
+    .ev_rank    (issue.ev_rank),
+    .ev_banks   (issue.ev_banks),
+    .ev_row     (issue.ev_row),
+    .window     (block.window),
+    .held       ({vrr_cand.held, rfm_cand.held, refresh_cand.held}),
+    .urgent_late(err.urgent_late)
+);
