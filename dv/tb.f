@@ -1,0 +1,13 @@
+dv/sva/crn_act_account_sva.sv
+dv/sva/crn_bank_guard_sva.sv
+dv/sva/crn_cmd_arbiter_sva.sv
+dv/sva/crn_credit_timer_sva.sv
+dv/sva/crn_refresh_seq_sva.sv
+dv/sva/crn_regs_sva.sv
+dv/tb/crn_tb_pkg.sv
+dv/tb/crn_tb_apb.sv
+dv/tb/crn_tb_sched.sv
+dv/tb/crn_tb_model.sv
+dv/tb/crn_tb_rank_chk.sv
+dv/tb/crn_tb_tests.sv
+dv/tb/crn_tb.sv

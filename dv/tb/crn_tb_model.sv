@@ -1,0 +1,717 @@
+// =============================================================================
+// crn_tb_model.sv : transaction-level reference model of credit and registers
+// =============================================================================
+
+module crn_tb_model
+  import crn_tb_pkg::*;
+#(
+    parameter bit TRACKER_EN = 1'b0
+) (
+    input logic                        clk,
+    input int                          cycle,
+    input logic                        rst_n,
+    input logic [           1:0]       act_valid,
+    input logic [           1:0][ 1:0] act_rank,
+    input logic [           1:0][ 4:0] act_bank,
+    input logic [           1:0][17:0] act_row,
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input logic                        req_urgent,
+    input logic [           2:0]       req_cmd,
+    input logic [           1:0]       req_rank,
+    input logic [          31:0]       req_banks,
+    input logic [          17:0]       req_row,
+    input logic [FLAT_BANKS-1:0]       blocked,
+    input logic [           3:0]       rate_2x,
+    input logic [           3:0]       sr_req,
+    input logic [           3:0]       sr_ack,
+    input logic                        psel,
+    input logic                        penable,
+    input logic                        pwrite,
+    input logic [          11:0]       paddr,
+    input logic [          31:0]       pwdata,
+    input logic [           3:0]       pstrb,
+    input logic [          31:0]       prdata,
+    input logic                        pready,
+    input logic                        pslverr,
+    input logic                        irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Configuration and register state
+  // ---------------------------------------------------------------------------
+  cfg_t        shadow;
+  cfg_t        active          [     RANKS];
+  bit          pend            [     RANKS];
+  logic [ 3:0] rank_en;
+  logic [ 5:0] irq_en;
+  logic [ 5:0] err;
+  logic [31:0] capture         [NUM_ERRORS];
+  bit          irq_exp;
+
+  // ---------------------------------------------------------------------------
+  // Rank state and credit
+  // ---------------------------------------------------------------------------
+  int          state           [     RANKS];
+  int          prev_state      [     RANKS];
+  int          open_left       [     RANKS];
+  bit          from_disabled   [     RANKS];
+  bit          settle_sr       [     RANKS];
+  int          acc             [     RANKS];
+  int          owed            [     RANKS];
+  int          age             [     RANKS] [SETS];
+  logic [ 3:0] round_done      [     RANKS];
+  bit          rate_q          [     RANKS];
+  int          slots_since_exit[     RANKS];
+  int          earned          [     RANKS];
+  int          issued          [     RANKS];
+  int          start_credit    [     RANKS];
+  int          ref_cnt         [     RANKS];
+  int          rfm_cnt         [     RANKS];
+  int          vrr_cnt         [     RANKS];
+  int          win_end_rank    [     RANKS];
+  int          last_earn       [     RANKS];
+  int          last_hs         [     RANKS];
+  int          last_state_chg  [     RANKS];
+  int          last_forced     [     RANKS];
+  int          last_settling   [     RANKS];
+  int          last_load       [     RANKS];
+  int          last_ceiling    [     RANKS] [SETS];
+  int          last_err_event;
+  int          max_owed        [     RANKS];
+  int          min_owed        [     RANKS];
+  int          max_age         [     RANKS];
+  int          sr_entries      [     RANKS];
+  int          sr_aborts       [     RANKS];
+  int          active_since    [     RANKS];
+  int          m_earned        [     RANKS];
+
+  // ---------------------------------------------------------------------------
+  // Activation accounting
+  // ---------------------------------------------------------------------------
+  int          raa             [FLAT_BANKS];
+  int          last_act        [FLAT_BANKS];
+  int          max_raa;
+
+  // ---------------------------------------------------------------------------
+  // Port history
+  // ---------------------------------------------------------------------------
+  bit          hsp_valid;
+  int          hsp_cmd;
+  int          hsp_rank;
+  logic [31:0] hsp_banks;
+  logic [ 3:0] sr_d1;
+  logic [ 3:0] sr_d2;
+  int          urgent_wait;
+
+  // ---------------------------------------------------------------------------
+  // APB expectations and check counters
+  // ---------------------------------------------------------------------------
+  logic [31:0] exp_rdata;
+  logic [31:0] exp_rmask;
+  bit          exp_owed_valid  [     RANKS];
+  int          owed_checks     [     RANKS];
+  int          count_checks    [     RANKS];
+  int          reg_checks;
+  bit          read_active;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic bit credit_state(input int st);
+    return (st == S_ACTIVE) || (st == S_SETTLING);
+  endfunction
+
+  function automatic int max_age_of(input int r);
+    int m;
+    m = 0;
+    for (int s = 0; s < SETS; s++) if (age[r][s] > m) m = age[r][s];
+    return m;
+  endfunction
+
+  // Balance, ages and round as the registers would show them in this cycle
+  function automatic bit forced_now(input int r);
+    if (!credit_state(state[r])) return 1'b0;
+    if (owed[r] >= active[r].force_level) return 1'b1;
+    if (max_age_of(r) >= active[r].force_level + 4) return 1'b1;
+    if (state[r] == S_SETTLING) begin
+      if (owed[r] > 0) return 1'b1;
+      if ((active[r].ref_per_bank != 0) && (round_done[r] != 4'b0)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit quiet_credit(input int r, input int s, input bit earn_now);
+    if (earn_now) return 1'b0;
+    if (last_earn[r] >= s - 3) return 1'b0;
+    if (last_hs[r] >= s - 4) return 1'b0;
+    if (last_state_chg[r] >= s - 3) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic do_fail(input string msg);
+    crn_tb.fail({"model: ", msg});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Initial state of the testbench side
+  // ---------------------------------------------------------------------------
+  initial begin
+    reg_checks  = 0;
+    read_active = 1'b0;
+    max_raa     = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      owed_checks[r]  = 0;
+      count_checks[r] = 0;
+      earned[r]       = 0;
+      issued[r]       = 0;
+      start_credit[r] = 0;
+      max_owed[r]     = -100;
+      min_owed[r]     = 100;
+      max_age[r]      = 0;
+      sr_entries[r]   = 0;
+      sr_aborts[r]    = 0;
+      active_since[r] = 0;
+      m_earned[r]     = 0;
+    end
+    for (int b = 0; b < FLAT_BANKS; b++) last_act[b] = -1000;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle step
+  // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Step temporaries
+  // ---------------------------------------------------------------------------
+  cfg_t        shadow_n;
+  int          state_n    [     RANKS];
+  bit          earn       [     RANKS];
+  int          acc_n      [     RANKS];
+  int          owed_n     [     RANKS];
+  int          slots      [     RANKS];
+  bit          en_set     [     RANKS];
+  bit          en_clr     [     RANKS];
+  bit          commit_req;
+  bit          hs;
+  int          rr;
+  int          w;
+  logic [ 5:0] raised;
+  logic [ 5:0] clr;
+  logic [31:0] cap_n      [NUM_ERRORS];
+  bit          apb_done;
+  bit          exp_err;
+  logic [31:0] merged;
+  logic [31:0] sb;
+  logic [ 3:0] rank_en_n;
+  int          dec        [FLAT_BANKS];
+  int          inc        [FLAT_BANKS];
+  int          s;
+  int          tr;
+  int          tv;
+  int          tf;
+  int          te;
+  logic [ 5:0] tle;
+  logic [31:0] tcw;
+  logic [31:0] td;
+  logic [31:0] tm;
+
+  always @(posedge clk) begin : step
+
+    if (!rst_n) begin
+      // -----------------------------------------------------------------------
+      // Engine reset
+      // -----------------------------------------------------------------------
+      shadow      <= cfg_reset();
+      rank_en     <= '0;
+      irq_en      <= '0;
+      err         <= '0;
+      irq_exp     <= 1'b0;
+      hsp_valid   <= 1'b0;
+      sr_d1       <= '0;
+      sr_d2       <= '0;
+      urgent_wait <= 0;
+      read_active <= 1'b0;
+      for (int e = 0; e < NUM_ERRORS; e++) capture[e] <= '0;
+      for (int r = 0; r < RANKS; r++) begin
+        active[r] <= cfg_reset();
+        pend[r]   <= 1'b0;
+        if (state[r] != S_DISABLED) last_state_chg[r] <= cycle;
+        state[r]            <= S_DISABLED;
+        prev_state[r]       <= S_DISABLED;
+        open_left[r]        <= 0;
+        from_disabled[r]    <= 1'b0;
+        settle_sr[r]        <= 1'b0;
+        acc[r]              <= 0;
+        owed[r]             <= 0;
+        round_done[r]       <= '0;
+        rate_q[r]           <= 1'b0;
+        slots_since_exit[r] <= 0;
+        ref_cnt[r]          <= 0;
+        rfm_cnt[r]          <= 0;
+        vrr_cnt[r]          <= 0;
+        win_end_rank[r]     <= 0;
+        last_earn[r]        <= -100;
+        last_hs[r]          <= -100;
+        last_forced[r]      <= -100;
+        last_settling[r]    <= -100;
+        last_load[r]        <= cycle;
+        for (int st = 0; st < SETS; st++) begin
+          age[r][st]          <= 0;
+          last_ceiling[r][st] <= -100;
+        end
+      end
+      for (int b = 0; b < FLAT_BANKS; b++) raa[b] <= 192;
+      last_err_event <= cycle;
+    end else begin
+      hs         = req_valid && req_ready;
+
+      // -----------------------------------------------------------------------
+      // APB decode
+      // -----------------------------------------------------------------------
+      shadow_n   = shadow;
+      rank_en_n  = rank_en;
+      commit_req = 1'b0;
+      clr        = '0;
+      apb_done   = psel && penable && pready;
+      for (int r = 0; r < RANKS; r++) begin
+        en_set[r] = 1'b0;
+        en_clr[r] = 1'b0;
+      end
+      if (apb_done) begin
+        sb      = strobe_bits(pstrb);
+        exp_err = !addr_mapped(paddr);
+        merged  = '0;
+        if (pwrite && !exp_err) begin
+          if (addr_read_only(paddr)) exp_err = 1'b1;
+          else if (is_shadow(paddr)) begin
+            merged = ((cfg_word(shadow, paddr) & ~sb) | (pwdata & sb)) & write_mask(paddr);
+            for (int r = 0; r < RANKS; r++) if (pend[r]) exp_err = 1'b1;
+            if (!cfg_legal(cfg_apply(shadow, paddr, merged), TRACKER_EN)) exp_err = 1'b1;
+          end
+        end
+        if (pslverr !== exp_err) begin
+          do_fail($sformatf(
+                  "APB %s 0x%03h data 0x%08h: PSLVERR expected %0d seen %0d",
+                  pwrite ? "write" : "read",
+                  paddr,
+                  pwdata,
+                  exp_err,
+                  pslverr
+                  ));
+        end
+        if (pwrite && !exp_err) begin
+          case (paddr)
+            A_CTRL:       commit_req = pstrb[0] && pwdata[0];
+            A_RANK_EN: begin
+              rank_en_n = ((rank_en & ~sb[3:0]) | (pwdata[3:0] & sb[3:0]));
+              for (int r = 0; r < RANKS; r++) begin
+                en_set[r] = rank_en_n[r] && !rank_en[r];
+                en_clr[r] = !rank_en_n[r] && rank_en[r];
+              end
+            end
+            A_IRQ_EN:     irq_en <= (irq_en & ~sb[5:0]) | (pwdata[5:0] & sb[5:0]);
+            A_ERR_STATUS: clr = pwdata[5:0] & sb[5:0];
+            default: begin
+              if (is_shadow(paddr)) shadow_n = cfg_apply(shadow, paddr, merged);
+            end
+          endcase
+        end
+        if (!pwrite && read_active) begin
+          if (((prdata ^ exp_rdata) & exp_rmask) != 0) begin
+            do_fail($sformatf(
+                    "APB read 0x%03h: expected 0x%08h mask 0x%08h seen 0x%08h",
+                    paddr,
+                    exp_rdata,
+                    exp_rmask,
+                    prdata
+                    ));
+          end
+          reg_checks <= reg_checks + 1;
+          for (int r = 0; r < RANKS; r++) begin
+            if (exp_owed_valid[r] && (paddr == A_RANK_STATUS + 12'(r * RANK_STRIDE))) begin
+              owed_checks[r] <= owed_checks[r] + 1;
+            end
+            if ((exp_rmask != 0) && (paddr == A_REF_COUNT + 12'(r * RANK_STRIDE))) begin
+              count_checks[r] <= count_checks[r] + 1;
+            end
+          end
+        end
+        read_active <= 1'b0;
+      end
+      shadow  <= shadow_n;
+      rank_en <= rank_en_n;
+
+      // -----------------------------------------------------------------------
+      // Credit per rank
+      // -----------------------------------------------------------------------
+      for (int r = 0; r < RANKS; r++) begin
+        earn[r]  = 1'b0;
+        acc_n[r] = acc[r];
+        if (credit_state(state[r])) begin
+          acc_n[r] = acc[r] + (rate_q[r] ? 8 : 4) * FRAC_ONE;
+          if (acc_n[r] >= active[r].trefi) begin
+            acc_n[r] = acc_n[r] - active[r].trefi;
+            earn[r]  = 1'b1;
+          end
+        end
+        slots[r]  = (hsp_valid && (hsp_rank == r)) ? cmd_slots(hsp_cmd) : 0;
+        owed_n[r] = owed[r] + int'(earn[r]) - slots[r];
+        acc[r]    <= acc_n[r];
+        rate_q[r] <= rate_2x[r];
+        if (earn[r]) last_earn[r] <= cycle;
+        if (earn[r] && (cycle >= crn_tb.u_chk.m_from[r]) && (cycle < crn_tb.u_chk.m_to[r])) begin
+          m_earned[r] <= m_earned[r] + 1;
+        end
+        earned[r] <= earned[r] + int'(earn[r]);
+        issued[r] <= issued[r] + int'(slots[r]);
+        slots_since_exit[r] <= slots_since_exit[r] + slots[r];
+        for (int st = 0; st < SETS; st++) begin
+          if (hsp_valid && (hsp_rank == r) && cmd_is_ref(
+                  hsp_cmd
+              ) && ((hsp_cmd == C_REFAB) || hsp_banks[st])) begin
+            age[r][st] <= int'(earn[r]);
+          end else begin
+            age[r][st] <= age[r][st] + int'(earn[r]);
+          end
+        end
+        if (hsp_valid && (hsp_rank == r)) begin
+          if (hsp_cmd == C_REFAB) round_done[r] <= '0;
+          else if (hsp_cmd == C_REFSB) begin
+            for (int st = 0; st < SETS; st++) begin
+              if (hsp_banks[st]) begin
+                if ((round_done[r] | (4'b1 << st)) == 4'hF) round_done[r] <= '0;
+                else round_done[r] <= round_done[r] | (4'b1 << st);
+              end
+            end
+          end
+        end
+        owed[r] <= owed_n[r];
+
+        // Balance and gap limits
+        if (credit_state(state[r])) begin
+          if (owed[r] > max_owed[r]) max_owed[r] <= owed[r];
+          if (owed[r] < min_owed[r]) min_owed[r] <= owed[r];
+          if (max_age_of(r) > max_age[r]) max_age[r] <= max_age_of(r);
+          if (owed[r] > 4 * active[r].postpone_max) begin
+            do_fail($sformatf(
+                    "rank %0d balance %0d above %0d", r, owed[r], 4 * active[r].postpone_max));
+          end
+          if (owed[r] < -4 * active[r].pullin_max) begin
+            do_fail($sformatf(
+                    "rank %0d balance %0d below %0d", r, owed[r], -4 * active[r].pullin_max));
+          end
+          for (int st = 0; st < SETS; st++) begin
+            if (age[r][st] > 4 * (active[r].postpone_max + 1)) begin
+              do_fail($sformatf(
+                      "rank %0d set %0d gap %0d slots above %0d",
+                      r,
+                      st,
+                      age[r][st],
+                      4 * (active[r].postpone_max + 1)
+                      ));
+            end
+          end
+        end
+        if (forced_now(r)) last_forced[r] <= cycle;
+        if (state[r] == S_SETTLING) last_settling[r] <= cycle;
+      end
+
+      // -----------------------------------------------------------------------
+      // Rank life cycle
+      // -----------------------------------------------------------------------
+      for (int r = 0; r < RANKS; r++) begin
+        state_n[r] = state[r];
+        case (state[r])
+          S_DISABLED: begin
+            if (en_set[r]) begin
+              if (sr_ack[r]) begin
+                state_n[r] = S_SELF_REFRESH;
+                from_disabled[r] <= 1'b1;
+              end else begin
+                state_n[r] = S_OPENING;
+                open_left[r] <= cfg_longest(shadow_n);
+              end
+            end
+          end
+          S_OPENING: begin
+            if (en_clr[r]) state_n[r] = S_DISABLED;
+            else if (open_left[r] <= 1) begin
+              state_n[r] = S_ACTIVE;
+              active_since[r] <= cycle + 1;
+              start_credit[r] <= start_credit[r] + active[r].force_level;
+              owed_n[r] = active[r].force_level;
+              owed[r] <= active[r].force_level;
+              acc[r] <= 0;
+              round_done[r] <= '0;
+              slots_since_exit[r] <= 0;
+              for (int st = 0; st < SETS; st++) age[r][st] <= active[r].force_level + 4;
+            end else open_left[r] <= open_left[r] - 1;
+          end
+          S_ACTIVE: begin
+            if (en_clr[r]) begin
+              state_n[r] = S_SETTLING;
+              settle_sr[r] <= 1'b0;
+            end else if (sr_d2[r] && (slots_since_exit[r] >= SLOTS_PER_ROUND)) begin
+              state_n[r] = S_SETTLING;
+              settle_sr[r] <= 1'b1;
+            end
+          end
+          S_SETTLING: begin
+            if (settle_sr[r] && !sr_d2[r]) begin
+              state_n[r] = S_ACTIVE;
+              sr_aborts[r] <= sr_aborts[r] + 1;
+            end else if ((owed[r] <= 0) && (round_done[r] == 4'b0) &&
+                         !(req_valid && (int'(req_rank) == r)) &&
+                         !(hsp_valid && (hsp_rank == r)) && (cycle >= win_end_rank[r])) begin
+              if (settle_sr[r]) begin
+                state_n[r] = S_SELF_REFRESH;
+                from_disabled[r] <= 1'b0;
+                sr_entries[r] <= sr_entries[r] + 1;
+              end else state_n[r] = S_DISABLED;
+            end
+          end
+          S_SELF_REFRESH: begin
+            if (!sr_d2[r]) begin
+              slots_since_exit[r] <= 0;
+              if (!rank_en_n[r]) state_n[r] = S_DISABLED;
+              else if (from_disabled[r]) begin
+                state_n[r] = S_OPENING;
+                open_left[r] <= cfg_longest(active[r]);
+              end else state_n[r] = S_ACTIVE;
+            end
+          end
+          default: state_n[r] = S_DISABLED;
+        endcase
+        state[r]      <= state_n[r];
+        prev_state[r] <= state[r];
+        if (state_n[r] != state[r]) last_state_chg[r] <= cycle;
+
+        // sr_ack rises with the entry to SELF_REFRESH and
+        // falls with the exit, both in the cycle after the deciding sample
+        if ((state[r] != S_DISABLED) && (sr_ack[r] !== (state[r] == S_SELF_REFRESH))) begin
+          do_fail($sformatf(
+                  "rank %0d sr_ack %0d in state %0d (previous %0d)",
+                  r,
+                  sr_ack[r],
+                  state[r],
+                  prev_state[r]
+                  ));
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Configuration load
+      // -----------------------------------------------------------------------
+      for (int r = 0; r < RANKS; r++) begin
+        if (state_n[r] == S_DISABLED && state[r] == S_DISABLED) begin
+          active[r] <= shadow_n;
+          pend[r]   <= 1'b0;
+        end else if (pend[r] || (commit_req && (state[r] != S_DISABLED))) begin
+          if ((state[r] == S_SELF_REFRESH) ||
+              ((round_done[r] == 4'b0) && !(req_valid && (int'(req_rank) == r)) &&
+               !(hsp_valid && (hsp_rank == r)))) begin
+            active[r]    <= shadow;
+            pend[r]      <= 1'b0;
+            last_load[r] <= cycle;
+          end else begin
+            pend[r] <= 1'b1;
+            if (!pend[r]) last_load[r] <= cycle;
+          end
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Handshake bookkeeping
+      // -----------------------------------------------------------------------
+      hsp_valid <= hs;
+      hsp_cmd   <= int'(req_cmd);
+      hsp_rank  <= int'(req_rank);
+      hsp_banks <= req_banks;
+      if (hs) begin
+        rr = int'(req_rank);
+        w  = cmd_window(active[rr], int'(req_cmd));
+        last_hs[rr] <= cycle;
+        if (cycle + w > win_end_rank[rr]) win_end_rank[rr] <= cycle + w;
+        if (cmd_is_ref(int'(req_cmd))) ref_cnt[rr] <= ref_cnt[rr] + 1;
+        if (cmd_is_rfm(int'(req_cmd))) rfm_cnt[rr] <= rfm_cnt[rr] + 1;
+        if (int'(req_cmd) == C_VRR) vrr_cnt[rr] <= vrr_cnt[rr] + 1;
+      end
+      if (req_valid && req_urgent && !hs) urgent_wait <= urgent_wait + 1;
+      else urgent_wait <= 0;
+
+      // -----------------------------------------------------------------------
+      // Activation accounting
+      // -----------------------------------------------------------------------
+      for (int b = 0; b < FLAT_BANKS; b++) begin
+        dec[b] = 0;
+        inc[b] = 0;
+      end
+      if (hsp_valid) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (hsp_banks[b]) begin
+            if (cmd_is_ref(hsp_cmd)) dec[hsp_rank*BANKS+b] = active[hsp_rank].ref_dec;
+            else if (cmd_is_rfm(hsp_cmd)) dec[hsp_rank*BANKS+b] = active[hsp_rank].rfm_dec;
+            else if (hsp_cmd == C_VRR) inc[hsp_rank*BANKS+b] = 1;
+          end
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (act_valid[l]) begin
+          inc[int'(act_rank[l])*BANKS+int'(act_bank[l])] += 1;
+        end
+      end
+      for (int b = 0; b < FLAT_BANKS; b++) begin
+        tr = b >> 5;
+        if ((state_n[tr] == S_DISABLED) || (state_n[tr] == S_OPENING)) begin
+          tv = (state_n[tr] == S_DISABLED) ? shadow_n.raa_mmt : active[tr].raa_mmt;
+        end else begin
+          tv = raa[b] - dec[b];
+          if (tv < 0) tv = 0;
+          tv = tv + inc[b];
+          if (tv > RAA_SAT) tv = RAA_SAT;
+        end
+        if (tv != raa[b]) raa[b] <= tv;
+        if ((state[tr] == S_ACTIVE) && (raa[b] >= active[tr].raa_mmt)) begin
+          last_ceiling[tr][b&3] <= cycle;
+          if (!blocked[b]) begin
+            do_fail($sformatf(
+                    "rank %0d bank %0d count %0d at ceiling %0d but not blocked",
+                    tr,
+                    b & 31,
+                    raa[b],
+                    active[tr].raa_mmt
+                    ));
+          end
+          if (inc[b] > 0) begin
+            do_fail($sformatf(
+                    "rank %0d bank %0d raised from %0d at ceiling %0d",
+                    tr,
+                    b & 31,
+                    raa[b],
+                    active[tr].raa_mmt
+                    ));
+          end
+        end
+        if ((raa[b] > max_raa) && credit_state(state[tr])) max_raa <= raa[b];
+      end
+
+      // -----------------------------------------------------------------------
+      // Sticky errors
+      // -----------------------------------------------------------------------
+      raised = '0;
+      for (int e = 0; e < NUM_ERRORS; e++) cap_n[e] = capture[e];
+      for (int l = LANES - 1; l >= 0; l--) begin
+        if (act_valid[l]) begin
+          tf = int'(act_rank[l]) * BANKS + int'(act_bank[l]);
+          tle = '0;
+          tle[E_ACT_BLOCKED] = blocked[tf];
+          tle[E_ACT_SAME_RANK] = (l == 1) && act_valid[0] && (act_rank[0] == act_rank[1]);
+          tle[E_ACT_SPACING] = (cycle - last_act[tf] < ACT_SPACING) ||
+              ((l == 1) && act_valid[0] && (act_rank[0] == act_rank[1]) &&
+               (act_bank[0] == act_bank[1]));
+          tle[E_ACT_RANK_OFF] = (state[int'(act_rank[l])] == S_DISABLED) ||
+              (state[int'(act_rank[l])] == S_SELF_REFRESH);
+          tcw = {6'b0, 1'(l), act_rank[l], act_bank[l], act_row[l]};
+          for (int e = 0; e < 4; e++) if (tle[e] && (!err[e] || clr[e])) cap_n[e] = tcw;
+          raised |= tle;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (act_valid[l]) last_act[int'(act_rank[l])*BANKS+int'(act_bank[l])] <= cycle;
+      end
+      for (int r = 0; r < RANKS; r++) begin
+        if (credit_state(state[r]) && ((owed_n[r] > 4 * active[r].postpone_max))) begin
+          raised[E_LATE_REFRESH] = 1'b1;
+        end
+      end
+      if (req_valid && req_urgent && !hs && (urgent_wait + 1 >= URGENT_MAX)) begin
+        raised[E_URGENT_LATE] = 1'b1;
+        if (!err[E_URGENT_LATE] || clr[E_URGENT_LATE]) begin
+          cap_n[E_URGENT_LATE] = {7'b0, req_rank, 5'b0, 15'b0, req_cmd};
+        end
+      end
+      for (int e = 0; e < NUM_ERRORS; e++) capture[e] <= cap_n[e];
+      err <= (err & ~clr) | raised;
+      if (raised != 0 || clr != 0) last_err_event <= cycle;
+      irq_exp <= |(err & irq_en);
+      if (irq !== irq_exp) do_fail($sformatf("irq %0d expected %0d", irq, irq_exp));
+
+      // -----------------------------------------------------------------------
+      // APB read expectation, taken in the setup phase
+      // -----------------------------------------------------------------------
+      if (psel && !penable) begin
+        s = cycle;
+        read_active <= !pwrite && addr_mapped(paddr);
+        exp_rmask   <= '1;
+        exp_rdata   <= '0;
+        for (int r = 0; r < RANKS; r++) exp_owed_valid[r] <= 1'b0;
+        case (paddr)
+          A_CTRL: begin
+            td = '0;
+            tm = 32'hFFFF_FF0F;
+            for (int r = 0; r < RANKS; r++) begin
+              td[4+r] = pend[r];
+              if (last_load[r] < s - 2) tm[4+r] = 1'b1;
+            end
+            exp_rdata <= td;
+            exp_rmask <= tm;
+          end
+          A_RANK_EN: exp_rdata <= {28'b0, rank_en};
+          A_IRQ_EN:  exp_rdata <= {26'b0, irq_en};
+          A_ERR_STATUS: begin
+            exp_rdata <= {26'b0, err};
+            if (last_err_event >= s - 2) exp_rmask <= 32'hFFFF_FFC0;
+          end
+          A_BUILD:   exp_rdata <= {31'b0, TRACKER_EN};
+          A_ID:      exp_rdata <= ID_VALUE;
+          default: begin
+            if (is_shadow(paddr)) exp_rdata <= cfg_word(shadow, paddr);
+            else if ((paddr >= A_ERR_CAPTURE) && (int'(paddr) < int'(A_ERR_CAPTURE) + 4 * NUM_ERRORS)) begin
+              te = (int'(paddr) - int'(A_ERR_CAPTURE)) / 4;
+              exp_rdata <= capture[te];
+              if ((te >= 4) || (last_err_event >= s - 2)) exp_rmask <= '0;
+            end else if (paddr >= A_RANK_STATUS) begin
+              tr = (int'(paddr) - int'(A_RANK_STATUS)) / RANK_STRIDE;
+              td = '0;
+              tm = '0;
+              case (paddr[4:0])
+                5'h00: begin
+                  td[7:0]   = 8'(owed[tr]);
+                  td[11:8]  = round_done[tr];
+                  td[14:12] = 3'(state[tr]);
+                  td[16]    = pend[tr];
+                  tm        = 32'hFFFE_0000;
+                  if (quiet_credit(tr, s, earn[tr]) && credit_state(state[tr])) begin
+                    tm[7:0] = 8'hFF;
+                    exp_owed_valid[tr] <= 1'b1;
+                  end
+                  if ((last_hs[tr] < s - 3) && (active[tr].ref_per_bank != 0)) tm[11:8] = 4'hF;
+                  if (last_state_chg[tr] < s - 3) tm[14:12] = 3'h7;
+                  if (last_load[tr] < s - 2) tm[16] = 1'b1;
+                end
+                5'h04: begin
+                  td = 32'(ref_cnt[tr]);
+                  tm = (last_hs[tr] < s - 3) ? '1 : '0;
+                end
+                5'h08: begin
+                  td = 32'(rfm_cnt[tr]);
+                  tm = (last_hs[tr] < s - 3) ? '1 : '0;
+                end
+                default: begin
+                  td = 32'(vrr_cnt[tr]);
+                  tm = (last_hs[tr] < s - 3) ? '1 : '0;
+                end
+              endcase
+              exp_rdata <= td;
+              exp_rmask <= tm;
+            end
+          end
+        endcase
+      end
+    end
+
+    sr_d1 <= rst_n ? sr_req : '0;
+    sr_d2 <= rst_n ? sr_d1 : '0;
+  end
+
+endmodule

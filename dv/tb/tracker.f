@@ -1,0 +1,3 @@
+dv/models/fakeregfile_32x46.sv
+dv/sva/crn_hot_row_tracker_sva.sv
+dv/sva/crn_trk_pipe_sva.sv
