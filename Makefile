@@ -39,7 +39,7 @@ export BASE_F TRACKER_F TRACKER_TB_F TB_F UNIT_DIR TEST_LIST KNOWN_ISSUES LINT_W
 
 .PHONY: ci lint test clean
 
-ci: lint elab test
+ci: lint elab test test-long
 
 # -----------------------------------------------------------------------------
 # Lint
