@@ -5,7 +5,7 @@
 FLOW_DIR  := $(BUILD_DIR)/flow
 SYNTH_SDC := syn/crn.sdc syn/crn_synth.sdc
 
-.PHONY: elab synth test-sim
+.PHONY: elab synth test-sim test-long
 
 # -----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
@@ -44,3 +44,9 @@ synth-%:
 # -----------------------------------------------------------------------------
 test-sim:
 	dv/run_tests.sh tools/poppy_tests.sh
+
+# The 64 ms acceptance tests run 30,720,000 cycles each, which the simulator
+# finishes several times faster than Verilator
+test-long:
+	TEST_LIST=dv/tests/long.txt TEST_OUT=$(BUILD_DIR)/tests/long TEST_TIMEOUT=2400 \
+	  dv/run_tests.sh tools/poppy_tests.sh
