@@ -216,7 +216,8 @@ remaining part of an older one only if it ends later.
 A bank whose RAA count reaches RAA_MMT through an ACT in cycle *t* is blocked
 from cycle *t* + 1. Section 5 gives the count. A bank stays blocked while its
 count is at or above RAA_MMT, so a commit that lowers RAA_MMT below a live
-count blocks that bank in the cycle after the commit loads.
+count blocks that bank from the second cycle in which the active set shows the
+new value. In the first such cycle the mask still follows the old value.
 
 4.3 Forced drain
 ----------------
@@ -280,8 +281,9 @@ it covers, so it clears several requests at once. The candidate is class 1 if
 no covered bank is at or above RAA_MMT and class 2 otherwise. A set with a bank
 at the ceiling is chosen before a set without one.
 
-Nothing raises a count that is at or above the RAA_MMT in force in this or the
-previous cycle, except an ACT that breaks the lane rules. The previous cycle
+Nothing raises a count that is at or above both the RAA_MMT in force in this
+cycle and the one in force in the previous cycle, except an ACT that breaks the
+lane rules. The previous cycle
 matters only after a commit that lowers RAA_MMT, because the block from the new
 value reaches the mask one cycle after the load. This is the invariant that the ceiling assertion
 checks.
@@ -619,7 +621,8 @@ Bit   Name          Raised when
 2     ACT_SPACING   an ACT to a bank fewer than TRK_ACT_SPACING cycles after the previous
 3     ACT_RANK_OFF  an ACT to a rank that is DISABLED or in SELF_REFRESH
 4     LATE_REFRESH  a rank's balance or a set's age passes its hard limit (section 6.2)
-5     URGENT_LATE   an urgent request waited T_URGENT_MAX urgent cycles without handshake
+5     URGENT_LATE   in the cycle after the T_URGENT_MAX-th urgent cycle of a request without
+                    handshake, once per request
 ====  ============  ===================================================================
 
 10. Ordering where events meet

@@ -10,4 +10,6 @@ dv/tb/crn_tb_sched.sv
 dv/tb/crn_tb_model.sv
 dv/tb/crn_tb_rank_chk.sv
 dv/tb/crn_tb_tests.sv
+dv/tb/crn_tb_tests_acc.sv
+dv/tb/crn_tb_tests_trk.sv
 dv/tb/crn_tb.sv

@@ -221,6 +221,10 @@ module crn_tb
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
+  crn_tb_tests_acc u_tests_acc ();
+
+  crn_tb_tests_trk #(.TRACKER_EN(TRACKER_EN)) u_tests_trk ();
+
   crn_tb_tests u_tests (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -77,6 +77,9 @@ module crn_tb_model
   int          last_settling   [     RANKS];
   int          last_load       [     RANKS];
   int          last_ceiling    [     RANKS] [SETS];
+  int          mmt_prev        [     RANKS];
+  logic        late_q;
+  logic [31:0] late_cap_q;
   int          last_err_event;
   int          max_owed        [     RANKS];
   int          min_owed        [     RANKS];
@@ -230,6 +233,7 @@ module crn_tb_model
       sr_d1       <= '0;
       sr_d2       <= '0;
       urgent_wait <= 0;
+      late_q      <= 1'b0;
       read_active <= 1'b0;
       for (int e = 0; e < NUM_ERRORS; e++) capture[e] <= '0;
       for (int r = 0; r < RANKS; r++) begin
@@ -571,29 +575,33 @@ module crn_tb_model
           if (tv > RAA_SAT) tv = RAA_SAT;
         end
         if (tv != raa[b]) raa[b] <= tv;
+        // The block follows the ceiling of the previous cycle, and a raise is
+        // forbidden only at or above the ceilings of both cycles (5.3)
         if ((state[tr] == S_ACTIVE) && (raa[b] >= active[tr].raa_mmt)) begin
           last_ceiling[tr][b&3] <= cycle;
-          if (!blocked[b]) begin
-            do_fail($sformatf(
-                    "rank %0d bank %0d count %0d at ceiling %0d but not blocked",
-                    tr,
-                    b & 31,
-                    raa[b],
-                    active[tr].raa_mmt
-                    ));
-          end
-          if (inc[b] > 0) begin
-            do_fail($sformatf(
-                    "rank %0d bank %0d raised from %0d at ceiling %0d",
-                    tr,
-                    b & 31,
-                    raa[b],
-                    active[tr].raa_mmt
-                    ));
-          end
+        end
+        if ((state[tr] == S_ACTIVE) && (raa[b] >= mmt_prev[tr]) && !blocked[b]) begin
+          do_fail($sformatf(
+                  "rank %0d bank %0d count %0d at ceiling %0d but not blocked",
+                  tr,
+                  b & 31,
+                  raa[b],
+                  mmt_prev[tr]
+                  ));
+        end
+        if ((state[tr] == S_ACTIVE) && (raa[b] >= active[tr].raa_mmt) &&
+            (raa[b] >= mmt_prev[tr]) && (inc[b] > 0)) begin
+          do_fail($sformatf(
+                  "rank %0d bank %0d raised from %0d at ceiling %0d",
+                  tr,
+                  b & 31,
+                  raa[b],
+                  active[tr].raa_mmt
+                  ));
         end
         if ((raa[b] > max_raa) && credit_state(state[tr])) max_raa <= raa[b];
       end
+      for (int r = 0; r < RANKS; r++) mmt_prev[r] <= active[r].raa_mmt;
 
       // -----------------------------------------------------------------------
       // Sticky errors
@@ -624,10 +632,13 @@ module crn_tb_model
           raised[E_LATE_REFRESH] = 1'b1;
         end
       end
-      if (req_valid && req_urgent && !hs && (urgent_wait + 1 >= URGENT_MAX)) begin
+      // Raised in the cycle after the last urgent cycle that allowed a handshake
+      late_q     <= req_valid && req_urgent && !hs && (urgent_wait + 1 >= URGENT_MAX);
+      late_cap_q <= {7'b0, req_rank, 5'b0, 15'b0, req_cmd};
+      if (late_q) begin
         raised[E_URGENT_LATE] = 1'b1;
         if (!err[E_URGENT_LATE] || clr[E_URGENT_LATE]) begin
-          cap_n[E_URGENT_LATE] = {7'b0, req_rank, 5'b0, 15'b0, req_cmd};
+          cap_n[E_URGENT_LATE] = late_cap_q;
         end
       end
       for (int e = 0; e < NUM_ERRORS; e++) capture[e] <= cap_n[e];

@@ -1170,6 +1170,19 @@ module crn_tb_tests
       "rv1_forced_replaces_rfm":  t_rv1();
       "rv3_reset_in_sr":          t_rv3();
       "rv4_pullin_then_postpone": t_rv4();
+      "rfm_hammer":               crn_tb.u_tests_acc.t_rfm_hammer();
+      "rfm_hammer_rank":          crn_tb.u_tests_acc.t_rfm_hammer_rank();
+      "rfm_hammer_all":           crn_tb.u_tests_acc.t_rfm_hammer_all();
+      "rfm_coalesce":             crn_tb.u_tests_acc.t_rfm_coalesce();
+      "raa_dec_meets_act":        crn_tb.u_tests_acc.t_raa_dec_meets_act();
+      "act_errors":               crn_tb.u_tests_acc.t_act_errors();
+      "dr12_ceiling_commit":      crn_tb.u_tests_acc.t_dr12();
+      "counters":                 crn_tb.u_tests_acc.t_counters();
+      "urgent_late":              crn_tb.u_tests_acc.t_urgent_late();
+      "hot_rows":                 crn_tb.u_tests_trk.t_hot_rows();
+      "vrr_overhead":             crn_tb.u_tests_trk.t_vrr_overhead();
+      "dr1_vrr_ceiling":          crn_tb.u_tests_trk.t_dr1();
+      "dr10_spacing_error":       crn_tb.u_tests_trk.t_dr10();
       default:                    crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
     endcase
   end

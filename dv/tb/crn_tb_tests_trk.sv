@@ -1,0 +1,840 @@
+// =============================================================================
+// crn_tb_tests_trk.sv : tracker-build tests and row-level DRAM device model
+// =============================================================================
+
+module crn_tb_tests_trk
+  import crn_tb_pkg::*;
+#(
+    parameter bit TRACKER_EN = 1'b0
+) ();
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int ROWS_PER_REF = 32;
+  localparam int REF_GROUPS = 8192;
+  localparam int AGGRESSORS = 16;
+  localparam int HOT_QUEUE = 64;
+  localparam real H15 = 3.318228993228993;
+
+  // Row patterns of a hot bank
+  localparam int P_NONE = 0;
+  localparam int P_MIX = 1;
+  localparam int P_DOUBLE = 2;
+  localparam int P_TIES = 3;
+  localparam int P_MIN = 4;
+  localparam int P_FLOOD = 5;
+  localparam int P_EDGE = 6;
+  localparam int P_SINGLE = 7;
+  localparam int P_RANDOM = 8;
+
+  logic clk;
+  assign clk = crn_tb.clk;
+
+  longint unsigned        rng;
+  cfg_t                   cfg;
+
+  // ---------------------------------------------------------------------------
+  // Device model state
+  // ---------------------------------------------------------------------------
+  // Row keys are flat bank * 2^18 + row. A snapshot holds the count of the
+  // neighbour at offset d when row v was last refreshed, keyed by v * 16 + d + 8.
+  bit                     dev_on;
+  bit                     dev_check;
+  int                     dev_radius;
+  int                     dev_row_max;
+  real                    dev_base;
+  int                     act_cnt            [int];
+  int                     snap_any           [longint];
+  int                     snap_norm          [longint];
+  int                     group_nbase        [int];
+  int                     ref_ptr            [FLAT_BANKS];
+  int                     bank_acts          [FLAT_BANKS];
+  int                     n_lane_acts;
+  int                     n_vrr_acts;
+  int                     n_normal_refs;
+  int                     n_vrr_hs           [     RANKS];
+  int                     max_pair;
+  int                     max_pair_margin;
+  int                     max_pair_bound;
+  int                     max_plain;
+  int                     max_plain_margin;
+  int                     max_n;
+  int                     n_violations;
+  string                  first_violation;
+
+  // ---------------------------------------------------------------------------
+  // Row patterns and busy-time measurement
+  // ---------------------------------------------------------------------------
+  bit                     pat_on;
+  int                     pattern            [FLAT_BANKS];
+  int                     pat_pos            [FLAT_BANKS];
+  int                     next_row           [FLAT_BANKS];
+  int                     agg_row            [FLAT_BANKS] [AGGRESSORS];
+  int                     n_pat_acts;
+
+  bit                     m_on;
+  int                     vrr_end            [FLAT_BANKS];
+  int                     vrr_busy           [FLAT_BANKS];
+  int                     m_acts             [FLAT_BANKS];
+  int                     n_vrr_near_ceiling;
+  int                     n_vrr_urgent;
+  int                     max_raa_seen;
+  int                     n_ceiling_cycles;
+  int                     n_act_blocked;
+
+  // ---------------------------------------------------------------------------
+  // Spacing-error injection
+  // ---------------------------------------------------------------------------
+  bit                     sp_arm;
+  bit                     sp_fire;
+  int                     sp_rank;
+  int                     sp_gap;
+  int                     sp_state;
+  int                     sp_bank;
+  int                     sp_row;
+  int                     sp_at;
+  logic            [ 5:0] sp_expect;
+  logic            [31:0] sp_capture;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic int rnd(input int n);
+    rng = rng_step(rng);
+    return rng_pick(rng, n);
+  endfunction
+
+  function automatic int now();
+    return crn_tb.cycle;
+  endfunction
+
+  task automatic cyc(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int row_key(input int fb, input int row);
+    return fb * (1 << 18) + row;
+  endfunction
+
+  function automatic longint pair_key(input int v_key, input int d);
+    return longint'(v_key) * 16 + longint'(d) + 64'd8;
+  endfunction
+
+  function automatic int count_of(input int key);
+    return act_cnt.exists(key) ? act_cnt[key] : 0;
+  endfunction
+
+  // Bound of the tracker design note, section 4.5, rounded up
+  function automatic int bound_of(input int n);
+    return int'($ceil(dev_base + real'(n) / 16.0));
+  endfunction
+
+  function automatic real base_of(input cfg_t c);
+    real te;
+    te = real'(c.trk_period + 2 * c.blast_radius);
+    return te * (H15 + 1.0) + real'(c.trk_period + 2 * c.blast_radius + 6) + te;
+  endfunction
+
+  task automatic dev_clear(input cfg_t c);
+    act_cnt.delete();
+    snap_any.delete();
+    snap_norm.delete();
+    group_nbase.delete();
+    dev_radius       = c.blast_radius;
+    dev_row_max      = c.row_max;
+    dev_base         = base_of(c);
+    n_lane_acts      = 0;
+    n_vrr_acts       = 0;
+    n_normal_refs    = 0;
+    max_pair         = 0;
+    max_pair_margin  = -1_000_000;
+    max_pair_bound   = 0;
+    max_plain        = 0;
+    max_plain_margin = -1_000_000;
+    max_n            = 0;
+    n_violations     = 0;
+    first_violation  = "";
+    for (int r = 0; r < RANKS; r++) n_vrr_hs[r] = 0;
+    // The device's own refresh counter starts anywhere
+    for (int b = 0; b < FLAT_BANKS; b++) begin
+      ref_ptr[b]   = rnd(REF_GROUPS);
+      bank_acts[b] = 0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Device model: refresh and activation
+  // ---------------------------------------------------------------------------
+  function automatic void take_snapshot(input int fb, input int v, input bit normal);
+    int x;
+    for (int d = -dev_radius; d <= dev_radius; d++) begin
+      x = v + d;
+      if ((d != 0) && (x >= 0) && (x <= dev_row_max) && act_cnt.exists(row_key(fb, x))) begin
+        snap_any[pair_key(row_key(fb, v), d)] = act_cnt[row_key(fb, x)];
+        if (normal) snap_norm[pair_key(row_key(fb, v), d)] = act_cnt[row_key(fb, x)];
+      end
+    end
+  endfunction
+
+  function automatic void normal_refresh(input int fb);
+    int g;
+    g = ref_ptr[fb];
+    for (int i = 0; i < ROWS_PER_REF; i++) begin
+      if (g * ROWS_PER_REF + i <= dev_row_max) take_snapshot(fb, g * ROWS_PER_REF + i, 1'b1);
+    end
+    group_nbase[fb*REF_GROUPS+g] = bank_acts[fb];
+    ref_ptr[fb] = (g + 1) % REF_GROUPS;
+    n_normal_refs++;
+  endfunction
+
+  function automatic void activate(input int fb, input int x);
+    int    v;
+    int    key;
+    int    pair;
+    int    plain;
+    int    n;
+    int    b;
+    longint pk;
+    key = row_key(fb, x);
+    act_cnt[key] = count_of(key) + 1;
+    bank_acts[fb]++;
+    for (int d = -dev_radius; d <= dev_radius; d++) begin
+      v = x + d;
+      if ((d != 0) && (v >= 0) && (v <= dev_row_max)) begin
+        // x sits at offset -d from its victim v
+        pk    = pair_key(row_key(fb, v), -d);
+        pair  = act_cnt[key] - (snap_any.exists(pk) ? snap_any[pk] : 0);
+        plain = act_cnt[key] - (snap_norm.exists(pk) ? snap_norm[pk] : 0);
+        n = bank_acts[fb];
+        if (group_nbase.exists(fb * REF_GROUPS + v / ROWS_PER_REF)) begin
+          n = n - group_nbase[fb*REF_GROUPS+v/ROWS_PER_REF];
+        end
+        b = bound_of(n);
+        if (n > max_n) max_n = n;
+        if (pair > max_pair) max_pair = pair;
+        if (pair - b > max_pair_margin) begin
+          max_pair_margin = pair - b;
+          max_pair_bound  = b;
+        end
+        if (plain > max_plain) max_plain = plain;
+        if (plain - b > max_plain_margin) max_plain_margin = plain - b;
+        if (pair > b) begin
+          n_violations++;
+          if (first_violation == "") begin
+            first_violation = $sformatf(
+                "cycle %0d rank %0d bank %0d row %0d: %0d activations since the last refresh of victim %0d, threshold %0d (N %0d)",
+                now(),
+                fb / BANKS,
+                fb % BANKS,
+                x,
+                pair,
+                v,
+                b,
+                n
+            );
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Row patterns
+  // ---------------------------------------------------------------------------
+  function automatic int decoy_row();
+    return rnd(dev_row_max + 1);
+  endfunction
+
+  // Section 4.6 pattern: per period of 64, row 0 three times, one row in
+  // turn five times, the other 14 rows four times each
+  function automatic int min_pattern_row(input int fb);
+    int period;
+    int k;
+    int special;
+    int seen;
+    period  = pat_pos[fb] / 64;
+    k       = pat_pos[fb] % 64;
+    special = 1 + (period % 15);
+    seen    = 0;
+    for (int j = 0; j < 5; j++) begin
+      for (int i = 0; i < AGGRESSORS; i++) begin
+        if ((j < 3) || ((j == 3) && (i != 0)) || ((j == 4) && (i == special))) begin
+          if (seen == k) return agg_row[fb][i];
+          seen++;
+        end
+      end
+    end
+    return agg_row[fb][0];
+  endfunction
+
+  function automatic int pick_row(input int fb);
+    int p;
+    int acc;
+    case (pattern[fb])
+      P_MIX: begin
+        // weights 1..16, one ACT in five to a decoy
+        if (rnd(5) == 0) return decoy_row();
+        p   = rnd(136);
+        acc = 0;
+        for (int i = 0; i < AGGRESSORS; i++) begin
+          acc += i + 1;
+          if (p < acc) return agg_row[fb][i];
+        end
+        return agg_row[fb][0];
+      end
+      P_DOUBLE: begin
+        if (rnd(100) < 15) return decoy_row();
+        return agg_row[fb][rnd(2)];
+      end
+      P_TIES:  return agg_row[fb][pat_pos[fb]%AGGRESSORS];
+      P_MIN:   return min_pattern_row(fb);
+      P_FLOOD: begin
+        if (rnd(100) < 70) return decoy_row();
+        return agg_row[fb][rnd(4)];
+      end
+      P_EDGE: begin
+        if (rnd(5) == 0) return decoy_row();
+        return agg_row[fb][rnd(5)];
+      end
+      P_SINGLE: begin
+        if (rnd(8) == 0) return agg_row[fb][1];
+        return agg_row[fb][0];
+      end
+      default: return decoy_row();
+    endcase
+  endfunction
+
+  function automatic void set_pattern(input int fb, input int kind);
+    int base;
+    pattern[fb] = kind;
+    pat_pos[fb] = 0;
+    base        = 64 + rnd(dev_row_max - 256);
+    for (int i = 0; i < AGGRESSORS; i++) begin
+      case (kind)
+        // aggressors 4 apart, so that the middle row is a victim of two
+        P_MIX, P_FLOOD, P_SINGLE: agg_row[fb][i] = base + 4 * i;
+        P_DOUBLE:                 agg_row[fb][i] = base + 2 * i;
+        P_EDGE: begin
+          case (i)
+            0:       agg_row[fb][i] = 0;
+            1:       agg_row[fb][i] = 2;
+            2:       agg_row[fb][i] = dev_row_max;
+            3:       agg_row[fb][i] = dev_row_max - 2;
+            default: agg_row[fb][i] = base + i;
+          endcase
+        end
+        default:                  agg_row[fb][i] = base + 3 * i;
+      endcase
+    end
+    next_row[fb] = pick_row(fb);
+  endfunction
+
+  function automatic void clear_patterns();
+    for (int b = 0; b < FLAT_BANKS; b++) pattern[b] = P_NONE;
+    n_pat_acts = 0;
+  endfunction
+
+  // Rows and queues of hot banks, set in the middle of the cycle after the
+  // scheduler model has picked its candidates
+  // The scheduler model picks random rows, so the rows of hot banks are
+  // forced onto the lanes. The scheduler model still picks banks and times.
+  logic [LANES-1:0][17:0] lane_rows;
+  int                     vrr_set;
+
+  task automatic drive_hot();
+    int fb;
+    for (int l = 0; l < LANES; l++) begin
+      fb = int'(crn_tb.act_rank[l]) * BANKS + int'(crn_tb.act_bank[l]);
+      if ((l == 0) && crn_tb.act_injected) lane_rows[l] = 18'(crn_tb.u_sched.inject_row);
+      else if (pattern[fb] != P_NONE) lane_rows[l] = 18'(next_row[fb]);
+      else lane_rows[l] = crn_tb.u_sched.cand_row[l];
+    end
+    force crn_tb.act_row = lane_rows;
+
+    // The scheduler model accepts a VRR only once the whole set of its bank
+    // has been idle for tRC, but stops ACTs only to the VRR's own bank. The
+    // other hot banks of that set are therefore paused while a VRR waits.
+    vrr_set = -1;
+    if (crn_tb.req_valid && (int'(crn_tb.req_cmd) == C_VRR)) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (crn_tb.req_banks[b]) vrr_set = int'(crn_tb.req_rank) * SETS + b % SETS;
+      end
+    end
+    for (int b = 0; b < FLAT_BANKS; b++) begin
+      if (pattern[b] != P_NONE) begin
+        if ((b / BANKS) * SETS + b % SETS == vrr_set) crn_tb.u_sched.queue[b] = 0;
+        else crn_tb.u_sched.queue[b] = HOT_QUEUE;
+      end
+    end
+  endtask
+
+  initial begin : hot_drive
+    forever begin
+      @(negedge clk);
+      if (pat_on) drive_hot();
+      else release crn_tb.act_row;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle step
+  // ---------------------------------------------------------------------------
+  // Step temporaries
+  int          s_rank;
+  int          s_cmd;
+  int          s_fb;
+  int          s_row;
+  int          s_end;
+  logic [31:0] s_banks;
+
+  initial begin
+    dev_on          = 1'b0;
+    pat_on          = 1'b0;
+    m_on            = 1'b0;
+    sp_arm          = 1'b0;
+    sp_fire         = 1'b0;
+    sp_state        = 0;
+    spacing_sva_off = 1'b0;
+    for (int b = 0; b < FLAT_BANKS; b++) begin
+      pattern[b]  = P_NONE;
+      vrr_end[b]  = 0;
+      vrr_busy[b] = 0;
+      m_acts[b]   = 0;
+    end
+  end
+
+  always @(posedge clk) begin : step
+    if (dev_on && crn_tb.rst_n) begin
+
+      // Command handshake
+      if (crn_tb.req_valid && crn_tb.req_ready) begin
+        s_rank  = int'(crn_tb.req_rank);
+        s_cmd   = int'(crn_tb.req_cmd);
+        s_banks = crn_tb.req_banks;
+        if (cmd_is_ref(s_cmd)) begin
+          for (int b = 0; b < BANKS; b++) if (s_banks[b]) normal_refresh(s_rank * BANKS + b);
+        end else if (s_cmd == C_VRR) begin
+          s_fb = s_rank * BANKS;
+          for (int b = 0; b < BANKS; b++) if (s_banks[b]) s_fb = s_rank * BANKS + b;
+          s_row = int'(crn_tb.req_row);
+          take_snapshot(s_fb, s_row, 1'b0);
+          activate(s_fb, s_row);
+          n_vrr_acts++;
+          n_vrr_hs[s_rank]++;
+          if (crn_tb.req_urgent) n_vrr_urgent++;
+          if (crn_tb.u_model.raa[s_fb] >= crn_tb.u_model.active[s_rank].raa_mmt - 4) begin
+            n_vrr_near_ceiling++;
+          end
+          if (m_on) begin
+            s_end = now() + cmd_window(crn_tb.u_model.active[s_rank], C_VRR);
+            if (s_end > vrr_end[s_fb]) begin
+              vrr_busy[s_fb] += s_end - ((vrr_end[s_fb] > now()) ? vrr_end[s_fb] : now());
+              vrr_end[s_fb] = s_end;
+            end
+          end
+        end
+      end
+
+      // Lane ACTs
+      for (int l = 0; l < LANES; l++) begin
+        if (crn_tb.act_valid[l]) begin
+          s_fb  = int'(crn_tb.act_rank[l]) * BANKS + int'(crn_tb.act_bank[l]);
+          s_row = int'(crn_tb.act_row[l]);
+          if (crn_tb.blocked[s_fb]) n_act_blocked++;
+          if (pat_on && (pattern[s_fb] != P_NONE) && !(crn_tb.act_injected && (l == 0))) begin
+            if (s_row != next_row[s_fb]) begin
+              crn_tb.fail(
+                  $sformatf(
+                  "row override lost: bank %0d row %0d expected %0d", s_fb, s_row, next_row[s_fb]));
+            end
+            pat_pos[s_fb]++;
+            n_pat_acts++;
+            next_row[s_fb] = pick_row(s_fb);
+          end
+          activate(s_fb, s_row);
+          n_lane_acts++;
+          if (m_on) m_acts[s_fb]++;
+        end
+      end
+      if (dev_check && (n_violations > 0)) begin
+        crn_tb.fail({"device model: ", first_violation});
+      end
+
+      // Ceiling watch
+      for (int b = 0; b < FLAT_BANKS; b++) begin
+        if (crn_tb.u_model.state[b/BANKS] == S_ACTIVE) begin
+          if (crn_tb.u_model.raa[b] > max_raa_seen) max_raa_seen = crn_tb.u_model.raa[b];
+          if (crn_tb.u_model.raa[b] >= crn_tb.u_model.active[b/BANKS].raa_mmt) n_ceiling_cycles++;
+        end
+      end
+    end
+
+    spacing_step();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Spacing-error injection
+  // ---------------------------------------------------------------------------
+  // State 1 waits for an ACT of the rank, state 2 counts down to the cycle in
+  // which the injection request must be set (two cycles ahead of the ACT),
+  // state 3 samples the injected ACT. The request itself is driven from the
+  // process that drives the hot rows.
+  task automatic spacing_step();
+    case (sp_state)
+      1: begin
+        for (int l = 0; l < LANES; l++) begin
+          if ((sp_state == 1) && crn_tb.act_valid[l] && (int'(crn_tb.act_rank[l]) == sp_rank) &&
+              !crn_tb.act_injected) begin
+            sp_bank  = int'(crn_tb.act_bank[l]);
+            sp_at    = now() + sp_gap;
+            sp_row   = rnd(1 << 18);
+            sp_state = 2;
+          end
+        end
+        if (sp_state == 2) spacing_request();
+      end
+      2: spacing_request();
+      3: begin
+        if (now() == sp_at) begin
+          if (!(crn_tb.act_valid[0] && crn_tb.act_injected &&
+                (int'(crn_tb.act_rank[0]) == sp_rank) && (int'(crn_tb.act_bank[0]) == sp_bank))) begin
+            crn_tb.fail($sformatf("injected ACT missing in cycle %0d", sp_at));
+          end
+          sp_expect = '0;
+          sp_expect[E_ACT_SPACING] = (sp_gap < ACT_SPACING);
+          sp_expect[E_ACT_BLOCKED] = crn_tb.blocked[sp_rank*BANKS+sp_bank];
+          sp_expect[E_ACT_SAME_RANK] = crn_tb.act_valid[1] && (int'(crn_tb.act_rank[1]) == sp_rank);
+          sp_capture = {6'b0, 1'b0, 2'(sp_rank), 5'(sp_bank), 18'(sp_row)};
+          sp_state = 0;
+        end
+      end
+      default: sp_state = sp_arm ? 1 : 0;
+    endcase
+  endtask
+
+  task automatic spacing_request();
+    if (now() == sp_at - 2) begin
+      sp_fire  = 1'b1;
+      sp_arm   = 1'b0;
+      sp_state = 3;
+    end
+  endtask
+
+  task automatic inject_spacing(input int rank, input int gap);
+    int limit;
+    sp_rank  = rank;
+    sp_gap   = gap;
+    sp_state = 0;
+    sp_arm   = 1'b1;
+    limit    = now() + 20_000;
+    fork
+      begin : timeout
+        while (sp_arm || (sp_state != 0)) begin
+          if (now() > limit) crn_tb.fail("no ACT to inject behind");
+          @(posedge crn_tb.clk);
+        end
+      end
+      begin : request
+        wait (sp_fire);
+        crn_tb.u_sched.inject_rank <= sp_rank;
+        crn_tb.u_sched.inject_bank <= sp_bank;
+        crn_tb.u_sched.inject_row  <= sp_row;
+        crn_tb.u_sched.inject_req  <= 1'b1;
+        sp_fire = 1'b0;
+      end
+    join
+    cyc(1);
+    $display("injected ACT rank %0d bank %0d row %0d in cycle %0d, %0d cycles after the last",
+             sp_rank, sp_bank, sp_row, sp_at, gap);
+  endtask
+
+  bit spacing_sva_off;
+
+  if (TRACKER_EN) begin : g_sva_control
+    always @(spacing_sva_off) begin
+      if (spacing_sva_off) begin
+        $assertoff(0, crn_tb.u_dut.g_tracker.u_tracker.u_sva.g_lane[0].a_act_spacing);
+        $assertoff(0, crn_tb.u_dut.g_tracker.u_tracker.u_sva.g_lane[1].a_act_spacing);
+      end else begin
+        $asserton(0, crn_tb.u_dut.g_tracker.u_tracker.u_sva.g_lane[0].a_act_spacing);
+        $asserton(0, crn_tb.u_dut.g_tracker.u_tracker.u_sva.g_lane[1].a_act_spacing);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Common start and report
+  // ---------------------------------------------------------------------------
+  task automatic setup(input cfg_t c, input int watchdog);
+    int seed;
+    if (!crn_tb.TRACKER_EN) crn_tb.fail("test needs the tracker build");
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rng                   = rng_seed(seed, 7);
+    crn_tb.watchdog_limit = watchdog;
+    max_raa_seen          = 0;
+    n_ceiling_cycles      = 0;
+    n_act_blocked         = 0;
+    n_vrr_near_ceiling    = 0;
+    n_vrr_urgent          = 0;
+    dev_clear(c);
+    dev_check = 1'b0;
+    dev_on    = 1'b1;
+  endtask
+
+  task automatic report_device(input cfg_t c);
+    int te;
+    te = c.trk_period + 2 * c.blast_radius;
+    $display(
+        "device threshold: T %0d R %0d Te %0d, spread %0.1f + service %0d + offset %0d = %0.1f, plus N/16",
+        c.trk_period, c.blast_radius, te, real'(te) * (H15 + 1.0), te + 6, te, dev_base);
+    $display("device threshold at the largest N of the run (%0d): %0d", max_n, bound_of(max_n));
+    $display(
+        "device model: %0d lane ACTs, %0d VRR activations, %0d bank refreshes, %0d rows activated",
+        n_lane_acts, n_vrr_acts, n_normal_refs, act_cnt.num());
+    $display(
+        "device model: largest count of a neighbour since a refresh %0d, closest to its threshold %0d (threshold %0d), violations %0d",
+        max_pair, max_pair_margin, max_pair_bound, n_violations);
+    $display(
+        "device model: with victim refresh ignored the largest count is %0d, %0d over its threshold",
+        max_plain, max_plain_margin);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // hot_rows
+  // ---------------------------------------------------------------------------
+  task automatic t_hot_rows();
+    int hot  [$];
+    int kinds[$];
+    cfg = cfg_reset();
+    cfg.trk_en = 1;
+    setup(cfg, 300_000);
+    clear_patterns();
+    // rank 0: every pattern; rank 1 and 3: a mix
+    hot = '{0, 5, 10, 15, 20, 27, 31, 32 + 3, 32 + 9, 32 + 14, 32 + 30, 96 + 7, 96 + 18, 96 + 24};
+    kinds = '{
+        P_MIX,
+        P_DOUBLE,
+        P_TIES,
+        P_MIN,
+        P_FLOOD,
+        P_EDGE,
+        P_MIN,
+        P_MIX,
+        P_MIN,
+        P_TIES,
+        P_DOUBLE,
+        P_FLOOD,
+        P_MIX,
+        P_TIES
+    };
+    for (int i = 0; i < hot.size(); i++) set_pattern(hot[i], kinds[i]);
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, 4'b1011, 0, READY_COOP);
+    crn_tb.u_tests.start(cfg, 4'b1011);
+    pat_on    = 1'b1;
+    dev_check = 1'b1;
+    cyc(250_000);
+    pat_on = 1'b0;
+    crn_tb.u_tests.sched_setup(TRAFFIC_IDLE, 4'b0000, 0, READY_COOP);
+    cyc(200);
+    for (int i = 0; i < hot.size(); i++) begin
+      $display("hot bank rank %0d bank %0d pattern %0d: %0d activations", hot[i] / BANKS,
+               hot[i] % BANKS, kinds[i], bank_acts[hot[i]]);
+    end
+    $display("VRR handshakes per rank %0d %0d %0d %0d, urgent %0d", n_vrr_hs[0], n_vrr_hs[1],
+             n_vrr_hs[2], n_vrr_hs[3], n_vrr_urgent);
+    report_device(cfg);
+    if (n_pat_acts < 50_000) crn_tb.fail($sformatf("only %0d pattern ACTs", n_pat_acts));
+    // Without victim refresh the pattern must be strong enough to be flagged
+    if (max_plain_margin <= 0) crn_tb.fail("pattern too weak to exceed the threshold unmitigated");
+    if (n_act_blocked != 0) crn_tb.fail($sformatf("%0d ACTs to blocked banks", n_act_blocked));
+    crn_tb.u_tests.finish(6'h0, 4'b1011);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // vrr_overhead
+  // ---------------------------------------------------------------------------
+  task automatic t_vrr_overhead();
+    localparam int SPAN = 200_000;
+    int  total_busy;
+    int  total_acts;
+    int  max_busy;
+    int  max_bank;
+    real avg;
+    real rate;
+    real expect_pct;
+    cfg = cfg_reset();
+    cfg.trk_en = 1;
+    setup(cfg, SPAN + 60_000);
+    clear_patterns();
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, 4'hF, 350, READY_COOP);
+    crn_tb.u_tests.start(cfg, 4'hF);
+    dev_check = 1'b1;
+    cyc(20_000);
+    for (int b = 0; b < FLAT_BANKS; b++) begin
+      vrr_busy[b] = 0;
+      vrr_end[b]  = 0;
+      m_acts[b]   = 0;
+    end
+    m_on = 1'b1;
+    cyc(SPAN);
+    m_on = 1'b0;
+    total_busy = 0;
+    total_acts = 0;
+    max_busy = 0;
+    max_bank = 0;
+    for (int b = 0; b < FLAT_BANKS; b++) begin
+      // a window still open at the end counts only up to the end
+      if (vrr_end[b] > now()) vrr_busy[b] -= vrr_end[b] - now();
+      total_busy += vrr_busy[b];
+      total_acts += m_acts[b];
+      if (vrr_busy[b] > max_busy) begin
+        max_busy = vrr_busy[b];
+        max_bank = b;
+      end
+    end
+    avg = 100.0 * real'(total_busy) / (real'(FLAT_BANKS) * real'(SPAN));
+    rate = real'(total_acts) / (real'(FLAT_BANKS) * real'(SPAN));
+    // Each mitigation takes T entered activations, 2R of them VRRs
+    expect_pct = 100.0 * rate * real'(2 * cfg.blast_radius) /
+        real'(cfg.trk_period - 2 * cfg.blast_radius) * real'(cfg.tvrr);
+    $display(
+        "vrr_overhead: %0d cycles, %0d demand ACTs (%0.5f per bank per cycle), T %0d R %0d TVRR %0d",
+        SPAN, total_acts, rate, cfg.trk_period, cfg.blast_radius, cfg.tvrr);
+    $display(
+        "vrr_overhead: VRR bank-busy time %0.4f %% of bank cycles (mean of 128 banks), largest bank %0.4f %% (rank %0d bank %0d), budget arithmetic %0.4f %%, target under 1 %%",
+        avg, 100.0 * real'(max_busy) / real'(SPAN), max_bank / BANKS, max_bank % BANKS, expect_pct);
+    report_device(cfg);
+    if (total_acts < 50_000) crn_tb.fail("too little traffic");
+    if (avg >= 1.0) crn_tb.fail($sformatf("VRR bank-busy time %0.4f %%, target under 1 %%", avg));
+    crn_tb.u_tests.finish(6'h0, 4'hF);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // dr1_vrr_ceiling
+  // ---------------------------------------------------------------------------
+  task automatic t_dr1();
+    int hot[$];
+    cfg              = cfg_reset();
+    cfg.trk_en       = 1;
+    cfg.blast_radius = 4;
+    cfg.trk_period   = 16;
+    cfg.raa_imt      = 24;
+    cfg.raa_mmt      = 48;
+    cfg.ref_dec      = 16;
+    cfg.rfm_dec      = 24;
+    setup(cfg, 260_000);
+    clear_patterns();
+    hot = '{1, 6, 11, 16, 32 + 2, 32 + 23};
+    for (int i = 0; i < hot.size(); i++) set_pattern(hot[i], P_SINGLE);
+    set_pattern(8, P_RANDOM);
+    set_pattern(32 + 13, P_RANDOM);
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, 4'b0011, 0, READY_WITHHOLD);
+    crn_tb.u_sched.urgent_mode <= URGENT_RANDOM;
+    crn_tb.u_tests.start(cfg, 4'b0011);
+    pat_on    = 1'b1;
+    dev_check = 1'b1;
+    for (int k = 0; k < 20; k++) begin
+      cyc(10_000);
+      if (max_raa_seen > cfg.raa_mmt) begin
+        crn_tb.fail($sformatf("RAA count %0d above the ceiling %0d", max_raa_seen, cfg.raa_mmt));
+      end
+    end
+    pat_on = 1'b0;
+    crn_tb.u_tests.sched_setup(TRAFFIC_IDLE, 4'b0000, 0, READY_WITHHOLD);
+    cyc(200);
+    $display(
+        "dr1: R %0d T %0d RAA_IMT %0d RAA_MMT %0d: largest RAA count %0d, bank-cycles at the ceiling %0d",
+        cfg.blast_radius, cfg.trk_period, cfg.raa_imt, cfg.raa_mmt, max_raa_seen, n_ceiling_cycles);
+    $display("dr1: VRR handshakes %0d %0d, urgent %0d, within 4 of the ceiling %0d", n_vrr_hs[0],
+             n_vrr_hs[1], n_vrr_urgent, n_vrr_near_ceiling);
+    report_device(cfg);
+    if (max_raa_seen > cfg.raa_mmt) crn_tb.fail("RAA count above the ceiling");
+    if (n_act_blocked != 0) crn_tb.fail($sformatf("%0d ACTs to blocked banks", n_act_blocked));
+    if (max_raa_seen < cfg.raa_mmt) crn_tb.fail("no bank reached the ceiling");
+    if (n_vrr_near_ceiling == 0) crn_tb.fail("no VRR issued near the ceiling");
+    if (n_vrr_urgent == 0) crn_tb.fail("no urgent VRR");
+    crn_tb.u_tests.finish(6'h0, 4'b0011);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // dr10_spacing_error
+  // ---------------------------------------------------------------------------
+  task automatic read_check(input logic [11:0] addr, input logic [31:0] mask,
+                            input logic [31:0] expect_data, input string what);
+    logic [31:0] d;
+    crn_tb.u_tests.rd(addr, d);
+    if ((d & mask) != (expect_data & mask)) begin
+      crn_tb.fail($sformatf("%s: read 0x%08h expected 0x%08h", what, d & mask, expect_data & mask));
+    end
+  endtask
+
+  task automatic t_dr10();
+    int          gaps          [$];
+    logic [31:0] first_capture;
+    int          ref0;
+    int          vrr0;
+    int          acts0;
+    cfg = cfg_reset();
+    cfg.trk_en = 1;
+    cfg.trk_period = 16;
+    setup(cfg, 200_000);
+    clear_patterns();
+    for (int b = 0; b < BANKS; b += 3) set_pattern(BANKS + b, P_RANDOM);
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, 4'b0010, 0, READY_COOP);
+    crn_tb.u_tests.start(cfg, 4'b0010);
+    pat_on = 1'b1;
+    crn_tb.u_tests.wr(A_IRQ_EN, 32'h3F);
+    cyc(20_000);
+
+    // legal gap of exactly TRK_ACT_SPACING
+    inject_spacing(1, ACT_SPACING);
+    cyc(6);
+    read_check(A_ERR_STATUS, 32'h3F, {26'b0, sp_expect}, "ERR_STATUS after a legal gap");
+    if (sp_expect != 0) crn_tb.u_tests.wr(A_ERR_STATUS, 32'h3F);
+    cyc(2000);
+
+    // The tracker's lane-rule assertions flag these ACTs, which break the
+    // spacing rule on purpose
+    spacing_sva_off = 1'b1;
+
+    // gaps below the limit: the first offender stays captured
+    gaps = '{ACT_SPACING - 1, 2, 2 + rnd(ACT_SPACING - 3)};
+    for (int k = 0; k < gaps.size(); k++) begin
+      inject_spacing(1, gaps[k]);
+      if (k == 0) first_capture = sp_capture;
+      cyc(6);
+      read_check(A_ERR_STATUS, 32'h04, 32'h04, "ACT_SPACING after a short gap");
+      read_check(A_ERR_CAPTURE + 12'(4 * E_ACT_SPACING), 32'h03FF_FFFF, first_capture,
+                 "ERR_CAPTURE_2");
+      if (crn_tb.irq !== 1'b1) crn_tb.fail("irq low with ACT_SPACING set and enabled");
+      cyc(1500);
+    end
+
+    // clear, then a new offender is captured
+    crn_tb.u_tests.wr(A_ERR_STATUS, 32'h3F);
+    cyc(3);
+    read_check(A_ERR_STATUS, 32'h3F, 32'h0, "ERR_STATUS after clear");
+    inject_spacing(1, 3);
+    cyc(6);
+    read_check(A_ERR_CAPTURE + 12'(4 * E_ACT_SPACING), 32'h03FF_FFFF, sp_capture,
+               "ERR_CAPTURE_2 after clear");
+    crn_tb.u_tests.wr(A_ERR_STATUS, 32'h3F);
+    cyc(30);
+    spacing_sva_off = 1'b0;
+
+    // the engine keeps working
+    ref0 = crn_tb.u_chk.n_refab[1];
+    vrr0 = n_vrr_hs[1];
+    acts0 = n_lane_acts;
+    cyc(40_000);
+    $display("after the errors: %0d REFab, %0d VRR, %0d ACTs in 40000 cycles",
+             crn_tb.u_chk.n_refab[1] - ref0, n_vrr_hs[1] - vrr0, n_lane_acts - acts0);
+    if (crn_tb.u_chk.n_refab[1] - ref0 < 8) crn_tb.fail("refresh stopped after the errors");
+    if (n_vrr_hs[1] == vrr0) crn_tb.fail("no VRR after the errors");
+    if (n_lane_acts - acts0 < 1000) crn_tb.fail("ACT traffic stopped after the errors");
+    report_device(cfg);
+    crn_tb.u_tests.finish(6'h0, 4'b0010);
+  endtask
+
+endmodule
