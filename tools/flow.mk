@@ -48,5 +48,6 @@ test-sim:
 # The 64 ms acceptance tests run 30,720,000 cycles each, which the simulator
 # finishes several times faster than Verilator
 test-long:
-	TEST_LIST=dv/tests/long.txt TEST_OUT=$(BUILD_DIR)/tests/long TEST_TIMEOUT=2400 \
+	TEST_LIST=dv/tests/long.txt KNOWN_ISSUES=/dev/null TEST_OUT=$(BUILD_DIR)/tests/long \
+	  TEST_TIMEOUT=2400 \
 	  dv/run_tests.sh tools/poppy_tests.sh
