@@ -37,7 +37,7 @@ TRACKER_EN_tracker = 1
 
 export BASE_F TRACKER_F TRACKER_TB_F TB_F UNIT_DIR TEST_LIST KNOWN_ISSUES LINT_WAIVERS JOBS
 
-.PHONY: ci lint test clean
+.PHONY: ci lint test mutants clean
 
 ci: lint elab test test-long
 
@@ -70,6 +70,12 @@ test:
 # Synthesis, elaboration checks and the simulator's test run
 # -----------------------------------------------------------------------------
 include tools/flow.mk
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants:
+	dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD_DIR)
