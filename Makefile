@@ -39,7 +39,7 @@ export BASE_F TRACKER_F TRACKER_TB_F TB_F UNIT_DIR TEST_LIST KNOWN_ISSUES LINT_W
 
 .PHONY: ci lint test mutants clean
 
-ci: lint elab test test-long
+ci: lint elab test test-long formal
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -70,6 +70,7 @@ test:
 # Synthesis, elaboration checks and the simulator's test run
 # -----------------------------------------------------------------------------
 include tools/flow.mk
+include formal/formal.mk
 
 # -----------------------------------------------------------------------------
 # Mutants

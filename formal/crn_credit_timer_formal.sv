@@ -1,0 +1,351 @@
+// =============================================================================
+// crn_credit_timer_formal.sv : proof harness of the credit timer
+// =============================================================================
+
+module crn_credit_timer_formal
+  import crn_pkg::*;
+#(
+    parameter bit RESPONSIVE = 1'b0,
+    parameter int DEADLINE   = T_URGENT_MAX + 8,
+    parameter int TREFI_LOW  = int'(TREFI_MIN),
+    parameter int TREFI_SPAN = 'h100
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      rate_2x,
+    input logic                                      sr_req,
+    input logic                                      rank_en,
+    input logic [ TREFI_WIDTH-1:0]                   trefi,
+    input logic [ROUNDS_WIDTH-1:0]                   postpone_max,
+    input logic [ROUNDS_WIDTH-1:0]                   pullin_max,
+    input logic [ FORCE_WIDTH-1:0]                   force_level,
+    input logic [             4:0][WINDOW_WIDTH-1:0] windows,
+    input logic                                      ev_valid,
+    input cmd_e                                      ev_cmd,
+    input logic [  RANK_WIDTH-1:0]                   ev_rank,
+    input logic [       BANKS-1:0]                   ev_banks,
+    input logic                                      req_valid,
+    input logic [  RANK_WIDTH-1:0]                   req_rank,
+    input logic [REFRESH_SETS-1:0]                   round_done,
+    input logic                                      window_open
+);
+
+  localparam int ACC_WIDTH = TREFI_WIDTH;
+  localparam logic [ROUNDS_WIDTH-1:0] POSTPONE_MIN = ROUNDS_WIDTH'(POSTPONE_MAX_MIN);
+  localparam logic [ROUNDS_WIDTH-1:0] POSTPONE_TOP = ROUNDS_WIDTH'(POSTPONE_MAX_MAX);
+  localparam int WIDE = ACC_WIDTH + 2;
+  localparam int LEDGER_WIDTH = OWED_WIDTH + 4;
+  localparam int WAIT_WIDTH = $clog2(DEADLINE + 2);
+  localparam logic [WIDE-1:0] STEP_1X = WIDE'(4 << FRAC_BITS);
+  localparam logic [WIDE-1:0] STEP_2X = WIDE'(8 << FRAC_BITS);
+  localparam logic signed [LEDGER_WIDTH-1:0] OWED_TOP = LEDGER_WIDTH'((1 << (OWED_WIDTH - 1)) - 1);
+  localparam logic signed [LEDGER_WIDTH-1:0] OWED_BOTTOM = -LEDGER_WIDTH'(1 << (OWED_WIDTH - 1));
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof, rank 0
+  // ---------------------------------------------------------------------------
+  crn_cfg_if cfg_bus ();
+  crn_rank_if rank_bus ();
+  crn_issue_if issue_bus ();
+  crn_block_if block_bus ();
+  crn_err_if err_bus ();
+  logic sr_ack;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      cfg_bus.active[r] = CFG_RESET;
+    end
+    cfg_bus.active[0].trefi        = trefi;
+    cfg_bus.active[0].postpone_max = postpone_max;
+    cfg_bus.active[0].pullin_max   = pullin_max;
+    cfg_bus.active[0].force_level  = force_level;
+    cfg_bus.active[0].trfc_ab      = windows[0];
+    cfg_bus.active[0].trfc_sb      = windows[1];
+    cfg_bus.active[0].trfm_ab      = windows[2];
+    cfg_bus.active[0].trfm_sb      = windows[3];
+    cfg_bus.active[0].tvrr         = windows[4];
+  end
+
+  assign cfg_bus.rank_en      = {{(NUM_RANKS - 1) {1'b0}}, rank_en};
+  assign rank_bus.round_done  = {{(NUM_RANKS - 1) * REFRESH_SETS{1'b0}}, round_done};
+  assign rank_bus.forced      = '0;
+  assign rank_bus.window_open = {{(NUM_RANKS - 1) {1'b0}}, window_open};
+  assign issue_bus.hs         = 1'b0;
+  assign issue_bus.ev_valid   = ev_valid;
+  assign issue_bus.ev_cmd     = ev_cmd;
+  assign issue_bus.ev_rank    = ev_rank;
+  assign issue_bus.ev_banks   = ev_banks;
+  assign issue_bus.ev_row     = '0;
+  assign issue_bus.req_valid  = req_valid;
+  assign issue_bus.req_urgent = 1'b0;
+  assign issue_bus.req_cmd    = CMD_REFAB;
+  assign issue_bus.req_rank   = req_rank;
+  assign issue_bus.req_banks  = '0;
+  assign issue_bus.req_row    = '0;
+
+  crn_credit_timer #(
+      .RANK(0)
+  ) u_timer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rate_2x(rate_2x),
+      .sr_req (sr_req),
+      .sr_ack (sr_ack),
+      .cfg    (cfg_bus.unit),
+      .rank   (rank_bus.timer),
+      .issue  (issue_bus.sink),
+      .block  (block_bus.timer),
+      .err    (err_bus.timer)
+  );
+
+  rank_state_e                  state;
+  logic signed [OWED_WIDTH-1:0] owed;
+  logic                         earn;
+  logic                         running;
+  logic                         idle;
+
+  assign state   = rank_bus.state[0];
+  assign owed    = rank_bus.owed[0];
+  assign earn    = rank_bus.earn[0];
+  assign running = (state == RANK_ACTIVE) || (state == RANK_SETTLING);
+  assign idle    = (state == RANK_DISABLED) || (state == RANK_OPENING);
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // Reset first. Configuration fields stay in their legal ranges. An issue
+  // event of rank 0 follows a request of rank 0 in the cycle before and
+  // comes only while the rank runs, as the arbiter and the settle rule give.
+  logic init_q = 1'b1;
+  logic req_mine_q;
+  logic ev_mine;
+
+  assign ev_mine = ev_valid && (ev_rank == '0);
+
+  always_ff @(posedge clk) begin
+    init_q     <= 1'b0;
+    req_mine_q <= req_valid && (req_rank == '0);
+  end
+
+  always_comb begin
+    if (init_q) begin
+      m_reset_first : assume (!rst_n);
+    end
+    m_trefi_legal : assume (trefi >= TREFI_WIDTH'(TREFI_LOW));
+    m_postpone_legal : assume ((postpone_max >= POSTPONE_MIN) && (postpone_max <= POSTPONE_TOP));
+    m_pullin_legal : assume ((pullin_max >= 1) && (pullin_max <= ROUNDS_WIDTH'(PULLIN_MAX_MAX)));
+    m_force_legal :
+    assume ((force_level >= 1) && (int'(force_level) + 4 <= int'(postpone_max) * 4));
+    m_cmd_legal : assume (ev_cmd <= CMD_VRR);
+    if (!init_q) begin
+      m_event_after_request : assume (!ev_mine || (req_mine_q && running));
+    end
+  end
+
+  for (genvar w = 0; w < 5; w++) begin : g_window
+    always_comb begin
+      m_window_legal : assume (windows[w] >= WINDOW_MIN);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots of the issue event
+  // ---------------------------------------------------------------------------
+  logic [2:0] slots;
+
+  always_comb begin
+    slots = 3'd0;
+    if (ev_mine && (ev_cmd == CMD_REFAB)) begin
+      slots = 3'd4;
+    end else if (ev_mine && (ev_cmd == CMD_REFSB)) begin
+      slots = 3'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase and balance model
+  // ---------------------------------------------------------------------------
+  // The model advances from what it saw in the cycle before and the state
+  // of this cycle, so it needs none of the timer's next-state terms. The
+  // phase adds 4.0 or 8.0 in each running cycle and gives up TREFI for
+  // every slot, across rate changes and TREFI changes alike.
+  logic        [        WIDE-1:0]                   step;
+  logic        [        WIDE-1:0]                   phase;
+  logic        [        WIDE-1:0]                   phase_next;
+  logic        [        WIDE-1:0]                   phase_pre_q;
+  logic                                             earn_model;
+  logic signed [LEDGER_WIDTH-1:0]                   ledger;
+  logic signed [LEDGER_WIDTH-1:0]                   ledger_next;
+  logic signed [LEDGER_WIDTH-1:0]                   ledger_pre_q;
+  logic        [ FORCE_WIDTH-1:0]                   force_level_q;
+  rank_state_e                                      state_q;
+  logic                                             opened;
+  logic                                             saturated_q;
+  logic                                             lowered_q;
+  logic        [ TREFI_WIDTH-1:0]                   trefi_q;
+  logic        [ROUNDS_WIDTH-1:0]                   postpone_q;
+  logic        [ROUNDS_WIDTH-1:0]                   pullin_q;
+  logic        [             4:0][WINDOW_WIDTH-1:0] windows_q;
+
+  assign step   = rate_2x ? STEP_2X : STEP_1X;
+  assign opened = (state_q == RANK_OPENING) && (state == RANK_ACTIVE);
+
+  always_comb begin
+    if (idle || opened) begin
+      phase = '0;
+    end else begin
+      phase = phase_pre_q;
+    end
+    earn_model = running && (phase + step >= WIDE'(trefi));
+    phase_next = phase;
+    if (running) begin
+      phase_next = phase + step - (earn_model ? WIDE'(trefi) : '0);
+    end
+
+    if (idle) begin
+      ledger = '0;
+    end else if (opened) begin
+      ledger = LEDGER_WIDTH'(force_level_q);
+    end else begin
+      ledger = ledger_pre_q;
+    end
+    ledger_next = ledger + LEDGER_WIDTH'(earn) - LEDGER_WIDTH'(slots);
+  end
+
+  always_ff @(posedge clk) begin
+    state_q       <= state;
+    force_level_q <= force_level;
+    phase_pre_q   <= phase_next;
+    ledger_pre_q  <= ledger_next;
+    trefi_q       <= trefi;
+    postpone_q    <= postpone_max;
+    pullin_q      <= pullin_max;
+    windows_q     <= windows;
+    if (idle) begin
+      saturated_q <= 1'b0;
+      lowered_q   <= 1'b0;
+    end else begin
+      saturated_q <= saturated_q || (ledger_next > OWED_TOP) || (ledger_next < OWED_BOTTOM);
+      lowered_q   <= lowered_q || (trefi < trefi_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free environment properties
+  // ---------------------------------------------------------------------------
+  logic check;
+
+  assign check = !init_q;
+
+  always_comb begin
+    if (check) begin
+      // Phase conserved across rate and TREFI changes
+      a_phase_exact : assert (WIDE'(u_timer.acc_q) == phase);
+
+      // A slot is earned exactly when the phase reaches TREFI
+      a_earn_exact : assert (earn == earn_model);
+
+      // At most one slot per cycle: no backlog left behind
+      a_no_backlog : assert (lowered_q || (trefi < trefi_q) || idle || (phase < WIDE'(trefi)));
+
+      // Earned equals issued plus owed
+      a_credit_conserved : assert (saturated_q || (owed == ledger[OWED_WIDTH-1:0]));
+    end
+  end
+
+  // Reachability: a slot earned in the cycle after a rate switch, and a
+  // refresh accounted with a slot earned
+  logic rate_q;
+
+  always_ff @(posedge clk) begin
+    rate_q <= rate_2x;
+  end
+
+  always_comb begin
+    if (check) begin
+      c_switch_earn : cover (running && earn && (rate_2x != rate_q) && (phase != '0));
+      c_refresh_and_earn : cover (earn && (slots == 3'd4) && (state == RANK_ACTIVE));
+    end
+  end
+
+  // Reachability: TREFI lowered below the phase, free environment only
+  if (!RESPONSIVE) begin : g_free
+    always_comb begin
+      if (check) begin
+        c_lowered : cover (running && earn && (phase >= WIDE'(trefi)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responsive environment
+  // ---------------------------------------------------------------------------
+  // All-bank refresh, no self-refresh, a configuration held from reset. The
+  // rank is refreshed within DEADLINE cycles of turning forced, and no
+  // pull-in passes PULLIN_MAX.
+  if (RESPONSIVE) begin : g_responsive
+    logic        [  WAIT_WIDTH-1:0] wait_q;
+    logic                           forced;
+    logic signed [LEDGER_WIDTH-1:0] owed_wide;
+    logic signed [LEDGER_WIDTH-1:0] owed_high;
+    logic signed [LEDGER_WIDTH-1:0] owed_low;
+    logic        [     AGE_WIDTH:0] gap_limit;
+    logic        [     AGE_WIDTH:0] force_age;
+    logic                           age_forced;
+    logic                           age_over;
+
+    always_comb begin
+      owed_wide = LEDGER_WIDTH'(owed);
+      owed_high = LEDGER_WIDTH'(postpone_max) * LEDGER_WIDTH'(SLOTS_PER_ROUND);
+      owed_low = -(LEDGER_WIDTH'(pullin_max) * LEDGER_WIDTH'(SLOTS_PER_ROUND));
+      gap_limit  = (AGE_WIDTH + 1)'(postpone_max) * (AGE_WIDTH + 1)'(SLOTS_PER_ROUND)
+          + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
+      force_age = (AGE_WIDTH + 1)'(force_level) + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
+      age_forced = 1'b0;
+      age_over = 1'b0;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        age_forced |= {1'b0, rank_bus.age[0][s]} >= force_age;
+        age_over |= {1'b0, rank_bus.age[0][s]} > gap_limit;
+      end
+      forced = running && ((owed_wide >= LEDGER_WIDTH'(force_level)) || age_forced);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !forced || ev_mine) begin
+        wait_q <= '0;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+    end
+
+    logic config_held;
+
+    assign config_held = (trefi == trefi_q) && (postpone_max == postpone_q)
+        && (pullin_max == pullin_q) && (force_level == force_level_q) && (windows == windows_q);
+
+    always_comb begin
+      m_enabled : assume (rank_en && !sr_req);
+      m_all_bank : assume (!ev_mine || (ev_cmd == CMD_REFAB));
+      m_pullin_limit : assume (!ev_mine || (owed_wide - 4 >= owed_low));
+      m_deadline : assume (wait_q < WAIT_WIDTH'(DEADLINE));
+      m_trefi_small : assume (trefi <= TREFI_WIDTH'(TREFI_LOW + TREFI_SPAN));
+      if (!init_q) begin
+        m_config_held : assume (config_held);
+      end
+    end
+
+    always_comb begin
+      if (check) begin
+        a_owed_upper : assert (owed_wide <= owed_high);
+        a_owed_lower : assert (owed_wide >= owed_low);
+        a_age_gap : assert (!age_over);
+        a_no_late : assert (!err_bus.late_refresh[0]);
+        // Reachability: postponed, fully pulled in, refreshed at the deadline
+        c_postponed : cover (owed_wide > LEDGER_WIDTH'(force_level));
+        c_pulled_in : cover (owed_wide == owed_low);
+        c_deadline_refresh : cover (wait_q == WAIT_WIDTH'(DEADLINE - 1));
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,127 @@
+// =============================================================================
+// crn_credit_timer_props_sva.sv : proven timer properties as concurrent SVA
+// =============================================================================
+
+module crn_credit_timer_props_sva
+  import crn_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           rate_2x,
+    input rank_state_e                    state_q,
+    input rank_state_e                    state_next,
+    input logic                           earn,
+    input logic        [             2:0] ev_slots,
+    input logic signed [  OWED_WIDTH-1:0] owed_q,
+    input logic        [ TREFI_WIDTH-1:0] acc_q,
+    input logic        [ TREFI_WIDTH-1:0] trefi,
+    input logic        [ROUNDS_WIDTH-1:0] postpone_max,
+    input logic        [ROUNDS_WIDTH-1:0] pullin_max,
+    input logic                           late
+);
+
+  localparam int WIDE = TREFI_WIDTH + 2;
+  localparam int OWED_TOP = (1 << (OWED_WIDTH - 1)) - 1;
+  localparam int OWED_BOTTOM = -(1 << (OWED_WIDTH - 1));
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic runs(input rank_state_e state);
+    return (state == RANK_ACTIVE) || (state == RANK_SETTLING);
+  endfunction
+
+  function automatic logic serves(input rank_state_e state);
+    return runs(state) || (state == RANK_SELF_REFRESH);
+  endfunction
+
+  logic [WIDE-1:0] step;
+  logic [WIDE-1:0] phase_sum;
+  logic [WIDE-1:0] phase_paid;
+  int              owed_sum;
+  logic            late_seen_q;
+
+  assign step       = rate_2x ? WIDE'(8 << FRAC_BITS) : WIDE'(4 << FRAC_BITS);
+  assign phase_sum  = WIDE'(acc_q) + step;
+  assign phase_paid = phase_sum - (earn ? WIDE'(trefi) : '0);
+  assign owed_sum   = int'(owed_q) + int'(earn) - int'(ev_slots);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (state_q == RANK_DISABLED)) begin
+      late_seen_q <= 1'b0;
+    end else if (late) begin
+      late_seen_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase and slots
+  // ---------------------------------------------------------------------------
+  // The phase adds the step of the rate in force and gives up TREFI per
+  // slot, so a rate switch carries the elapsed fraction over.
+  p_phase_exact :
+  assert property (runs(state_q) && runs(state_next) |=> WIDE'(acc_q) == $past(phase_paid));
+
+  p_phase_kept :
+  assert property (serves(
+      state_q
+  ) && !runs(
+      state_q
+  ) && serves(
+      state_next
+  ) |=> acc_q == $past(
+      acc_q
+  ));
+
+  p_earn_exact :
+  assert property (earn == (runs(state_q) && (phase_sum >= WIDE'(trefi))));
+
+  p_no_backlog :
+  assert property (runs(
+      state_q
+  ) && (acc_q < trefi) ##1 runs(
+      state_q
+  ) && (trefi >= $past(
+      trefi
+  )) |-> acc_q < trefi);
+
+  // ---------------------------------------------------------------------------
+  // Balance
+  // ---------------------------------------------------------------------------
+  p_credit_conserved :
+  assert property (serves(
+      state_q
+  ) && serves(
+      state_next
+  ) && (owed_sum <= OWED_TOP) && (owed_sum >= OWED_BOTTOM) |=> int'(owed_q) == $past(
+      owed_sum
+  ));
+
+  p_owed_bounded :
+  assert property (serves(
+      state_q
+  ) && !late_seen_q && !late |-> (int'(owed_q) <= 4 * int'(postpone_max)) &&
+      (int'(owed_q) >= -4 * int'(pullin_max)));
+
+endmodule
+
+bind crn_credit_timer crn_credit_timer_props_sva u_crn_credit_timer_props_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rate_2x     (rate_2x),
+    .state_q     (state_q),
+    .state_next  (state_next),
+    .earn        (earn),
+    .ev_slots    (ev_slots),
+    .owed_q      (owed_q),
+    .acc_q       (acc_q),
+    .trefi       (trefi),
+    .postpone_max(postpone_max),
+    .pullin_max  (cfg.active[RANK].pullin_max),
+    .late        (err.late_refresh[RANK])
+);

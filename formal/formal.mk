@@ -1,0 +1,67 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs and their concurrent SVA runs
+# =============================================================================
+
+FORMAL_SRC     := formal
+FORMAL_DIR     := $(BUILD_DIR)/formal
+FORMAL_JOBS    ?= $(JOBS)
+FORMAL_TIMEOUT ?= 900
+FORMAL_PROOFS  := crn_bank_guard crn_cmd_arbiter crn_credit_timer crn_credit_timer_bound
+FORMAL_TESTS   := $(FORMAL_SRC)/sva_tests.txt
+
+# Unit testbenches that carry the concurrent form of the proven properties
+FORMAL_UNIT_SVA := crn_guard_tb:crn_bank_guard_props_sva \
+                   crn_arbiter_tb:crn_cmd_arbiter_props_sva \
+                   crn_refresh_tb:crn_credit_timer_props_sva
+
+.PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
+
+formal: formal-proofs formal-sva
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+# Every task of every .sby file must end in PASS. A failed, undecided or
+# timed-out task fails the target, and so does a missing status file.
+formal-proofs: $(FORMAL_PROOFS:%=formal-%)
+	@printf '%-40s %-8s %s\n' task status seconds
+	@status=0; for proof in $(FORMAL_PROOFS); do \
+	  for dir in $(FORMAL_DIR)/$$proof/task_*; do \
+	    task=$$proof:$${dir##*/task_}; \
+	    result=$$(cat "$$dir/status" 2>/dev/null | cut -d' ' -f1); \
+	    seconds=$$(sed -n 's/.*Elapsed clock time .*(\([0-9]*\)).*/\1/p' "$$dir/logfile.txt" 2>/dev/null | tail -n 1); \
+	    printf '%-40s %-8s %s\n' "$$task" "$${result:-NONE}" "$${seconds:--}"; \
+	    [[ $$result == PASS ]] || status=1; \
+	  done; \
+	done; \
+	[[ $$status == 0 ]] || { echo "formal: a proof did not pass"; exit 1; }; \
+	echo "formal: every proof passed"
+
+$(FORMAL_PROOFS:%=formal-%): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/$*
+	@mkdir -p $(FORMAL_DIR)/$*
+	@echo "formal $*: sby, log in $(FORMAL_DIR)/$*.log"
+	@cd $(FORMAL_SRC) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	  sby -f -j $(FORMAL_JOBS) --prefix $(CURDIR)/$(FORMAL_DIR)/$*/task $*.sby \
+	  > $(CURDIR)/$(FORMAL_DIR)/$*.log 2>&1 \
+	  || { grep -E 'DONE|failed|Unreached|ERROR' $(CURDIR)/$(FORMAL_DIR)/$*.log | tail -n 20; \
+	       echo "formal $*: sby failed or timed out"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Concurrent SVA in the simulator
+# -----------------------------------------------------------------------------
+# The unit testbenches and the base build run with the bound property
+# checkers added to their file lists.
+formal-sva:
+	@rm -rf $(FORMAL_DIR)/sim
+	@mkdir -p $(FORMAL_DIR)/sim/unit
+	@for pair in $(FORMAL_UNIT_SVA); do \
+	  { cat $(UNIT_DIR)/$${pair%%:*}.f; echo $(FORMAL_SRC)/$${pair#*:}.sv; } \
+	    > $(FORMAL_DIR)/sim/unit/$${pair%%:*}.f; \
+	done
+	@{ cat $(TB_F); for pair in $(FORMAL_UNIT_SVA); do echo $(FORMAL_SRC)/$${pair#*:}.sv; done; } \
+	  > $(FORMAL_DIR)/sim/tb.f
+	TEST_OUT=$(FORMAL_DIR)/sim/out $(MAKE) --no-print-directory test-sim \
+	  TEST_LIST=$(FORMAL_TESTS) UNIT_DIR=$(FORMAL_DIR)/sim/unit TB_F=$(FORMAL_DIR)/sim/tb.f \
+	  KNOWN_ISSUES=$(FORMAL_DIR)/sim/no_known_issues
