@@ -25,8 +25,8 @@ budgets.
 ====  =============================================================  ========  =================================================================  ===========================================
 #     Failing case                                                   Severity  Fix                                                                Covered by
 ====  =============================================================  ========  =================================================================  ===========================================
-1     Tracker build with the class-1 RFM withheld. An ACT takes a    high      A VRR is eligible only while the bank's count, with VRRs in        tracker hammer test at R = 4 with RFM
-      bank to RAA_MMT - 1 and starts a mitigation. Urgent VRRs each            flight, is below RAA_MMT. VRR activations never appear on the      withheld, ceiling assertion
+1     Tracker build with the class-1 RFM withheld. An ACT takes a    high      A VRR is eligible only while the bank's count, with VRRs in        dr1_vrr_ceiling, accounting unit test,
+      bank to RAA_MMT - 1 and starts a mitigation. Urgent VRRs each            flight, is below RAA_MMT. VRR activations never appear on the      ceiling assertion
       add one and push the count past the ceiling.                             ACT lanes (section 5.4).
 2     Ready held high, a forced REFab and a class-2 RFMsb on one     high      Eligibility is built from registered terms. The banks of the       dr2_back_to_back, window and duplicate
       rank. The pick for the next cycle cannot see this cycle's                request in the output register and of the last handshake count     assertions
@@ -53,12 +53,12 @@ budgets.
       behind.                                                                  gives the budget.
 9     At TREFI = 3,744 a 64 ms window holds 8,205 refreshes, not     medium    The 64 ms test programs 3,750.0 cycles (64 ms / 8,192). 3,744      window_64ms_ab, window_64ms_pb,
       8,192.                                                                   remains the reset value and serves the busy-time targets.          busy_fraction_1x, busy_fraction_2x
-10    Back-to-back ACTs to one bank make the tracker's forwarding    medium    Same-bank spacing of TRK_ACT_SPACING is a port rule, checked and   synthesis of the tracker build, ACT
-      loop about twice the clock period.                                       reported as ACT_SPACING. Only the RAM bypass remains.              spacing error test
+10    Back-to-back ACTs to one bank make the tracker's forwarding    medium    Same-bank spacing of TRK_ACT_SPACING is a port rule, checked and   synthesis of the tracker build,
+      loop about twice the clock period.                                       reported as ACT_SPACING. Only the RAM bypass remains.              dr10_spacing_error
 11    Per-bank mode with PULLIN_MAX = 1. An idle rank pulls in a     medium    A per-bank pull-in is allowed only while the balance minus the     dr11_idle_sr_pb
       round and one set, and settling must then finish the round               sets left in the round stays within the limit (section 6.3).
       past the pull-in limit.
-12    A commit lowers RAA_MMT below a live count and an equality     medium    Block and urgent RFM apply at or above the ceiling, and nothing    ceiling commit test
+12    A commit lowers RAA_MMT below a live count and an equality     medium    Block and urgent RFM apply at or above the ceiling, and nothing    dr12_ceiling_commit
       test never fires.                                                        raises a count already at or above it (section 5.3).
 ====  =============================================================  ========  =================================================================  ===========================================
 
@@ -75,7 +75,7 @@ R1    All-bank mode, a class-1 RFMab waits and is withheld. The      high      A
       rank becomes forced, but its REFab overlaps the waiting                  It loads only if that request is not handshaken in the same
       request's banks and is never eligible. The drain stops ACTs,             cycle, and is otherwise dropped and chosen again (section 6.5).
       so the RFMab never turns urgent, and the deadline is missed.
-R2    An aggressor kept just below the other entries is never        high      The bound adds the growth of the table minimum since the row's     tracker unit test, hot_rows
+R2    An aggressor kept just below the other entries is never        high      The bound adds the growth of the table minimum since the row's     tracker unit test adversarial, hot_rows
       mitigated, and its activations grow with the table minimum.              last mitigation. The tracker section derives it and sets the
       The stated bound of about TRK_PERIOD * 3.38 is false.                    test threshold from it.
 R3    Engine-only reset while a rank is in self-refresh. After the   high      A disabled rank acknowledges ``sr_req`` at once, and a rank        rv3_reset_in_sr
@@ -84,8 +84,8 @@ R3    Engine-only reset while a rank is in self-refresh. After the   high      A
 R4    Pull-in to -16 slots, then postponement up to FORCE_LEVEL.     high      A set's age (slots earned since its last refresh) also forces      rv4_pullin_then_postpone
       The gap between refreshes reaches 7 intervals while the                  the rank at FORCE_LEVEL + 4, so no gap passes 4 * (POSTPONE_MAX
       balance stays inside both limits.                                        + 1) slots (section 6.2).
-R5    VRR activations hammer the next rows out, and the tracker      high      The row of every issued VRR enters the tracker as an activation,   tracker unit test, hot_rows
+R5    VRR activations hammer the next rows out, and the tracker      high      The row of every issued VRR enters the tracker as an activation,   hot_rows (VRR activations counted)
       ignores them.                                                            and the device model counts VRR activations.
-R6    A VRR waits at the port while an ACT takes its bank to the     high      A VRR in the output register reserves one count. The bank is       tracker hammer test
+R6    A VRR waits at the port while an ACT takes its bank to the     high      A VRR in the output register reserves one count. The bank is       dr1_vrr_ceiling, accounting unit test
       ceiling, and its later handshake passes the ceiling.                     blocked at count + 1 >= RAA_MMT (section 5.4).
 ====  =============================================================  ========  =================================================================  ===========================================

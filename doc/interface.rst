@@ -605,7 +605,10 @@ COMMIT = 1 while a commit is pending is accepted and has no further effect.
 9. Errors and interrupt
 =======================
 
-Errors are sticky bits in ERR_STATUS. An error is captured into its
+Errors are sticky bits in ERR_STATUS. The ACT lanes are registered on entry
+for the checks, so an ACT in cycle *t* that breaks a rule raises its error in
+cycle *t* + 1, the ERR_STATUS bit shows from cycle *t* + 2 and ``irq`` from
+cycle *t* + 3. An error is captured into its
 ERR_CAPTURE register when it is raised while its status bit is clear, so the
 capture holds the first offender since the last clear. If both lanes raise the
 same error in one cycle, lane 0 is captured. A status bit that is cleared and

@@ -215,6 +215,10 @@ module crn_tb_model
   int          te;
   logic [ 5:0] tle;
   logic [31:0] tcw;
+  logic [ 3:0] act_raised_n;
+  logic [ 3:0] act_raised_q;
+  logic [31:0] act_cap_n    [4];
+  logic [31:0] act_cap_q    [4];
   logic [31:0] td;
   logic [31:0] tm;
 
@@ -234,6 +238,7 @@ module crn_tb_model
       sr_d2       <= '0;
       urgent_wait <= 0;
       late_q      <= 1'b0;
+      act_raised_q <= '0;
       read_active <= 1'b0;
       for (int e = 0; e < NUM_ERRORS; e++) capture[e] <= '0;
       for (int r = 0; r < RANKS; r++) begin
@@ -608,6 +613,8 @@ module crn_tb_model
       // -----------------------------------------------------------------------
       raised = '0;
       for (int e = 0; e < NUM_ERRORS; e++) cap_n[e] = capture[e];
+      act_raised_n = '0;
+      for (int e = 0; e < 4; e++) act_cap_n[e] = '0;
       for (int l = LANES - 1; l >= 0; l--) begin
         if (act_valid[l]) begin
           tf = int'(act_rank[l]) * BANKS + int'(act_bank[l]);
@@ -620,10 +627,19 @@ module crn_tb_model
           tle[E_ACT_RANK_OFF] = (state[int'(act_rank[l])] == S_DISABLED) ||
               (state[int'(act_rank[l])] == S_SELF_REFRESH);
           tcw = {6'b0, 1'(l), act_rank[l], act_bank[l], act_row[l]};
-          for (int e = 0; e < 4; e++) if (tle[e] && (!err[e] || clr[e])) cap_n[e] = tcw;
-          raised |= tle;
+          for (int e = 0; e < 4; e++) if (tle[e]) act_cap_n[e] = tcw;
+          act_raised_n |= tle[3:0];
         end
       end
+
+      // The lanes are registered on entry, so an ACT error is raised in the
+      // cycle after the ACT (section 9)
+      act_raised_q <= act_raised_n;
+      for (int e = 0; e < 4; e++) begin
+        act_cap_q[e] <= act_cap_n[e];
+        if (act_raised_q[e] && (!err[e] || clr[e])) cap_n[e] = act_cap_q[e];
+      end
+      raised[3:0] |= act_raised_q;
       for (int l = 0; l < LANES; l++) begin
         if (act_valid[l]) last_act[int'(act_rank[l])*BANKS+int'(act_bank[l])] <= cycle;
       end

@@ -406,7 +406,9 @@ module crn_tb_rank_chk
     for (int l = 0; l < LANES; l++) begin
       if (act_valid[l]) begin
         t_bank = int'(act_rank[l]) * BANKS + int'(act_bank[l]);
-        if (win_open(t_bank)) begin
+        // A test's deliberate ACT on lane 0 probes the error checks and may
+        // land anywhere
+        if (win_open(t_bank) && !(act_injected && l == 0)) begin
           do_fail($sformatf(
                   "ACT lane %0d rank %0d bank %0d inside a %s window ending %0d",
                   l,

@@ -207,7 +207,6 @@ module crn_account_tb;
       end
     end
     cfg_bus.rank_en           = '0;
-    cfg_bus.commit_pending    = '0;
     rank_bus.earn             = '0;
     rank_bus.round_done       = '0;
     rank_bus.forced           = '0;

@@ -42,7 +42,6 @@ module crn_refresh_tb;
   logic [  NUM_RANKS-1:0] sr_ack;
   logic [TOTAL_BANKS-1:0] pending;
 
-  assign cfg_bus.commit_pending = '0;
   assign cand_bus.held          = '0;
   assign issue_bus.ev_row       = '0;
   assign issue_bus.req_row      = '0;

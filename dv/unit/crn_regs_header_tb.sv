@@ -766,7 +766,7 @@ module crn_regs_header_tb;
     for (int r = 0; r < NUM_RANKS; r++) check_active("reset", r);
     if (cfg_bus.active[0] !== CFG_RESET) fail("CFG_RESET differs from the register reset values");
     expect_eq("rank_en after reset", longint'(cfg_bus.rank_en), 0);
-    expect_eq("commit_pending after reset", longint'(cfg_bus.commit_pending), 0);
+    expect_eq("commit_pending after reset", longint'(dut.pending_q), 0);
   endtask
 
   // Each writable field alone to values across its range. Every rank is
@@ -972,11 +972,11 @@ module crn_regs_header_tb;
 
     // Commit bit without its strobe is no commit
     write_expect("CTRL", 32'h0000_0001, 4'b1110, 1'b1);
-    expect_eq("commit without strobe", longint'(cfg_bus.commit_pending), 0);
+    expect_eq("commit without strobe", longint'(dut.pending_q), 0);
 
     write_expect("CTRL", 32'h0000_0001, 4'b1111, 1'b1);
     model_pending = 4'b0001;
-    expect_eq("pending after commit", longint'(cfg_bus.commit_pending), 1);
+    expect_eq("pending after commit", longint'(dut.pending_q), 1);
     if (cfg_bus.active[0] !== old_cfg) fail("rank 0 loaded mid-round");
     if (cfg_bus.active[1] !== new_cfg) fail("rank 1 in self-refresh did not load");
     if (cfg_bus.active[2] !== new_cfg) fail("disabled rank 2 does not follow the shadow set");
@@ -992,7 +992,7 @@ module crn_regs_header_tb;
     end
     // Another commit is accepted and has no further effect
     write_expect("CTRL", 32'h0000_0001, 4'b1111, 1'b1);
-    expect_eq("pending after second commit", longint'(cfg_bus.commit_pending), 1);
+    expect_eq("pending after second commit", longint'(dut.pending_q), 1);
     // Non-shadow registers still take writes
     write_expect("IRQ_EN", 32'h0000_0021, 4'b1111, 1'b1);
 
@@ -1002,7 +1002,7 @@ module crn_regs_header_tb;
     issue_bus.req_valid    = 1'b1;
     issue_bus.req_rank     = 2'd0;
     repeat (3) @(negedge clk);
-    if (cfg_bus.commit_pending[0] !== 1'b1) fail("rank 0 loaded with its request waiting");
+    if (dut.pending_q[0] !== 1'b1) fail("rank 0 loaded with its request waiting");
 
     // Request handshaken, its issue event follows
     issue_bus.req_valid = 1'b0;
@@ -1011,7 +1011,7 @@ module crn_regs_header_tb;
     issue_bus.ev_cmd    = CMD_REFAB;
     model_count["REF_COUNT0"]++;
     @(negedge clk);
-    if (cfg_bus.commit_pending[0] !== 1'b1) fail("rank 0 loaded with its issue event");
+    if (dut.pending_q[0] !== 1'b1) fail("rank 0 loaded with its issue event");
     if (cfg_bus.active[0] !== old_cfg) fail("rank 0 active changed before its boundary");
 
     // Requests and events of other ranks do not hold rank 0
@@ -1023,7 +1023,7 @@ module crn_regs_header_tb;
     @(negedge clk);
     issue_bus.ev_valid  = 1'b0;
     issue_bus.req_valid = 1'b0;
-    if (cfg_bus.commit_pending[0] !== 1'b0) fail("idle rank 0 did not load");
+    if (dut.pending_q[0] !== 1'b0) fail("idle rank 0 did not load");
     if (cfg_bus.active[0] !== new_cfg) fail("rank 0 active not the shadow set");
     model_pending = '0;
     read_expect("CTRL");
