@@ -17,17 +17,11 @@ module crn_act_account
 );
 
   // ---------------------------------------------------------------------------
-  // Widths and steps
+  // Widths and constants
   // ---------------------------------------------------------------------------
   localparam int ACTS_WIDTH = $clog2(ACT_LANES + 1);
   localparam int SUM_WIDTH = RAA_WIDTH + 1;
   localparam int DIFF_WIDTH = RAA_WIDTH + 2;
-
-  // Increments past the floored count: VRR, lane ACTs and the reserved VRR
-  localparam int SUM_STEPS = ACT_LANES + 2;
-  localparam int IMT_STEPS = ACT_LANES + 2;
-  localparam int MMT_STEPS = ACT_LANES + 3;
-  localparam int VRR_STEPS = 3;
 
   localparam logic [RAA_WIDTH-1:0] RAA_MAX = '1;
 
@@ -36,7 +30,16 @@ module crn_act_account
   localparam int VRR_HEADROOM = 1;
 
   typedef logic [RAA_WIDTH-1:0] raa_t;
-  typedef logic signed [DIFF_WIDTH-1:0] diff_t;
+  typedef logic [DIFF_WIDTH-1:0] diff_t;
+
+  function automatic raa_t saturate(input logic [SUM_WIDTH-1:0] value);
+    return value[RAA_WIDTH] ? RAA_MAX : value[RAA_WIDTH-1:0];
+  endfunction
+
+  // A shortfall is two's complement, and a negative one is already reached
+  function automatic logic reached(input logic [ACTS_WIDTH-1:0] hits, input diff_t shortfall);
+    return shortfall[DIFF_WIDTH-1] || (diff_t'(hits) >= shortfall);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Per-rank terms
@@ -78,95 +81,9 @@ module crn_act_account
   end
 
   // ---------------------------------------------------------------------------
-  // Counter state
-  // ---------------------------------------------------------------------------
-  raa_t                   count_q       [TOTAL_BANKS];
-  raa_t                   count_d       [TOTAL_BANKS];
-  logic [TOTAL_BANKS-1:0] imt_flag_q;
-  logic [TOTAL_BANKS-1:0] imt_flag_d;
-  logic [TOTAL_BANKS-1:0] mmt_flag_q;
-  logic [TOTAL_BANKS-1:0] mmt_flag_d;
-
-  // ---------------------------------------------------------------------------
-  // Precomputed choices
-  // ---------------------------------------------------------------------------
-  // Everything here comes from registers. The lanes only pick one of the
-  // ACT_LANES + 1 prepared results per bank, which keeps the path from the
-  // ACT ports to the guard's mask register down to a decode and a mux.
-  raa_t                   count_option  [TOTAL_BANKS] [ACT_LANES+1];
-  logic [    ACT_LANES:0] ceiling_option[TOTAL_BANKS];
-  logic [    ACT_LANES:0] mmt_option    [TOTAL_BANKS];
-  logic [    ACT_LANES:0] imt_option    [TOTAL_BANKS];
-
-  always_comb begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        automatic logic [FLAT_BANK_WIDTH-1:0] b = {r[RANK_WIDTH-1:0], bank[BANK_WIDTH-1:0]};
-        automatic raa_t lowered;
-        automatic raa_t floored;
-        automatic logic borrow;
-        automatic logic vrr;
-        automatic logic reserved;
-        automatic logic [1:0] pending;
-        automatic diff_t over_mmt;
-        automatic diff_t over_imt;
-        automatic diff_t count_over_mmt;
-        automatic logic [SUM_WIDTH-1:0] sum;
-        automatic raa_t sums[SUM_STEPS];
-        automatic logic [MMT_STEPS-1:0] ge_mmt;
-        automatic logic [IMT_STEPS-1:0] ge_imt;
-        automatic logic [VRR_STEPS-1:0] vrr_fits;
-
-        // Decrement first, floored at zero
-        lowered = issue.ev_banks[bank] ? decrement[r] : '0;
-        {borrow, floored} = {1'b0, count_q[b]} - {1'b0, lowered};
-        if (borrow) begin
-          floored = '0;
-        end
-
-        vrr      = vrr_counted[r] && issue.ev_banks[bank];
-        reserved = vrr_reserved[r] && issue.req_banks[bank];
-        pending  = {1'b0, vrr} + {1'b0, reserved};
-
-        // Saturating sums
-        for (int step = 0; step < SUM_STEPS; step++) begin
-          sum        = {1'b0, floored} + step[SUM_WIDTH-1:0];
-          sums[step] = sum[RAA_WIDTH] ? RAA_MAX : sum[RAA_WIDTH-1:0];
-        end
-
-        // Threshold compares
-        over_mmt = diff_t'(floored) - diff_t'(mmt[r]);
-        over_imt = diff_t'(floored) - diff_t'(imt[r]);
-        for (int step = 0; step < MMT_STEPS; step++) begin
-          ge_mmt[step] = over_mmt >= -diff_t'(step);
-        end
-        for (int step = 0; step < IMT_STEPS; step++) begin
-          ge_imt[step] = over_imt >= -diff_t'(step);
-        end
-
-        // Options per ACT count
-        for (int hits = 0; hits <= ACT_LANES; hits++) begin
-          count_option[b][hits] = vrr ? sums[hits+1] : sums[hits];
-          mmt_option[b][hits] = vrr ? ge_mmt[hits+1] : ge_mmt[hits];
-          imt_option[b][hits] = vrr ? ge_imt[hits+1] : ge_imt[hits];
-          ceiling_option[b][hits] = ge_mmt[hits+int'(pending)];
-        end
-
-        // VRR eligibility on the undecremented count
-        count_over_mmt = diff_t'(count_q[b]) - diff_t'(mmt[r]);
-        for (int step = 0; step < VRR_STEPS; step++) begin
-          vrr_fits[step] = count_over_mmt < -diff_t'(step + VRR_HEADROOM);
-        end
-        vrr_ok[b] = vrr_fits[pending];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // ACT lane decode
   // ---------------------------------------------------------------------------
-  logic [ ACT_LANES-1:0][TOTAL_BANKS-1:0] lane_hit;
-  logic [ACTS_WIDTH-1:0]                  acts     [TOTAL_BANKS];
+  logic [ACT_LANES-1:0][TOTAL_BANKS-1:0] lane_hit;
 
   always_comb begin
     for (int lane = 0; lane < ACT_LANES; lane++) begin
@@ -175,36 +92,74 @@ module crn_act_account
         lane_hit[lane][{act.rank[lane], act.bank[lane]}] = 1'b1;
       end
     end
-
-    for (int b = 0; b < TOTAL_BANKS; b++) begin
-      acts[b] = '0;
-      for (int lane = 0; lane < ACT_LANES; lane++) begin
-        acts[b] = acts[b] + ACTS_WIDTH'(lane_hit[lane][b]);
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
-  // Next state and ceiling
+  // Counter state
   // ---------------------------------------------------------------------------
-  // A rank that is DISABLED or OPENING holds every count at its RAA_MMT.
-  always_comb begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        automatic logic [FLAT_BANK_WIDTH-1:0] b = {r[RANK_WIDTH-1:0], bank[BANK_WIDTH-1:0]};
+  raa_t                   count_q    [TOTAL_BANKS];
+  raa_t                   count_d    [TOTAL_BANKS];
+  logic [TOTAL_BANKS-1:0] imt_flag_q;
+  logic [TOTAL_BANKS-1:0] imt_flag_d;
+  logic [TOTAL_BANKS-1:0] mmt_flag_q;
+  logic [TOTAL_BANKS-1:0] mmt_flag_d;
 
-        if (hold[r]) begin
-          count_d[b]            = mmt[r];
-          block.ceiling_next[b] = 1'b1;
-          mmt_flag_d[b]         = 1'b1;
-          imt_flag_d[b]         = 1'b1;
-        end else begin
-          count_d[b]            = count_option[b][acts[b]];
-          block.ceiling_next[b] = ceiling_option[b][acts[b]];
-          mmt_flag_d[b]         = mmt_option[b][acts[b]];
-          imt_flag_d[b]         = imt_option[b][acts[b]];
+  // ---------------------------------------------------------------------------
+  // Per-bank counters
+  // ---------------------------------------------------------------------------
+  // Each threshold's shortfall, the ACTs still missing to reach it, is formed
+  // from registers alone. The lanes then add only a small compare against it,
+  // which keeps the path from the ACT ports to the guard's mask register short.
+  // A rank that is DISABLED or OPENING holds every count at its RAA_MMT.
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      localparam int B = r * BANKS + bank;
+
+      raa_t                   lowered;
+      raa_t                   remainder;
+      logic                   borrow;
+      raa_t                   floored;
+      logic                   vrr;
+      logic                   reserved;
+      logic  [           1:0] pending;
+      diff_t                  mmt_short;
+      diff_t                  imt_short;
+      diff_t                  ceiling_short;
+      logic  [ SUM_WIDTH-1:0] vrr_reach;
+      logic  [ACTS_WIDTH-1:0] acts;
+      logic  [ SUM_WIDTH-1:0] raised;
+
+      // Decrement first, floored at zero
+      assign lowered = issue.ev_banks[bank] ? decrement[r] : '0;
+      assign {borrow, remainder} = {1'b0, count_q[B]} - {1'b0, lowered};
+      assign floored = borrow ? '0 : remainder;
+
+      assign vrr = vrr_counted[r] && issue.ev_banks[bank];
+      assign reserved = vrr_reserved[r] && issue.req_banks[bank];
+      assign pending = {1'b0, vrr} + {1'b0, reserved};
+
+      // Shortfalls, zero or negative once a threshold is reached
+      assign mmt_short = diff_t'(mmt[r]) - diff_t'(floored) - diff_t'(vrr);
+      assign imt_short = diff_t'(imt[r]) - diff_t'(floored) - diff_t'(vrr);
+      assign ceiling_short = diff_t'(mmt[r]) - diff_t'(floored) - diff_t'(pending);
+
+      // VRR eligibility on the undecremented count
+      assign vrr_reach = {1'b0, count_q[B]} + SUM_WIDTH'(pending) + SUM_WIDTH'(VRR_HEADROOM);
+      assign vrr_ok[B] = vrr_reach < {1'b0, mmt[r]};
+
+      // Lane count
+      always_comb begin
+        acts = '0;
+        for (int lane = 0; lane < ACT_LANES; lane++) begin
+          acts = acts + ACTS_WIDTH'(lane_hit[lane][B]);
         end
       end
+
+      assign raised                = {1'b0, floored} + SUM_WIDTH'(vrr) + SUM_WIDTH'(acts);
+      assign count_d[B]            = hold[r] ? mmt[r] : saturate(raised);
+      assign block.ceiling_next[B] = hold[r] || reached(acts, ceiling_short);
+      assign mmt_flag_d[B]         = hold[r] || reached(acts, mmt_short);
+      assign imt_flag_d[B]         = hold[r] || reached(acts, imt_short);
     end
   end
 
@@ -255,40 +210,41 @@ module crn_act_account
   // ---------------------------------------------------------------------------
   // RFM candidates
   // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      automatic logic [       BANKS-1:0] at_ceiling = mmt_flag_q[r*BANKS+:BANKS];
-      automatic logic [       BANKS-1:0] needs_rfm = imt_flag_q[r*BANKS+:BANKS] | at_ceiling;
-      automatic logic [REFRESH_SETS-1:0] set_ceiling;
-      automatic logic [REFRESH_SETS-1:0] set_needed;
-      automatic logic [REFRESH_SETS-1:0] wanted;
-      automatic logic [   SET_WIDTH-1:0] offset;
-      automatic logic [   SET_WIDTH-1:0] chosen;
-      automatic logic                    found;
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_cand
+    logic [       BANKS-1:0] at_ceiling;
+    logic [       BANKS-1:0] needs_rfm;
+    logic [REFRESH_SETS-1:0] set_ceiling;
+    logic [REFRESH_SETS-1:0] set_needed;
+    logic [REFRESH_SETS-1:0] wanted;
+    logic [   SET_WIDTH-1:0] chosen;
 
+    assign at_ceiling = mmt_flag_q[r*BANKS+:BANKS];
+    assign needs_rfm  = imt_flag_q[r*BANKS+:BANKS] | at_ceiling;
+
+    always_comb begin
       for (int s = 0; s < REFRESH_SETS; s++) begin
         set_ceiling[s] = |(at_ceiling & set_banks(s[SET_WIDTH-1:0]));
         set_needed[s]  = |(needs_rfm & set_banks(s[SET_WIDTH-1:0]));
       end
+    end
 
-      // Ceiling sets first, then rotate
-      wanted = (|set_ceiling) ? set_ceiling : set_needed;
+    // Ceiling sets first, then the first wanted set from the pointer on
+    assign wanted = (|set_ceiling) ? set_ceiling : set_needed;
+
+    always_comb begin
       chosen = rotate_q[r];
-      found  = 1'b0;
-      for (int step = 0; step < REFRESH_SETS; step++) begin
-        offset = rotate_q[r] + step[SET_WIDTH-1:0];
-        if (!found && wanted[offset]) begin
-          chosen = offset;
-          found  = 1'b1;
+      for (int step = REFRESH_SETS - 1; step >= 0; step--) begin
+        if (wanted[rotate_q[r]+step[SET_WIDTH-1:0]]) begin
+          chosen = rotate_q[r] + step[SET_WIDTH-1:0];
         end
       end
-
-      cand.valid[r] = active[r] && (|set_needed);
-      cand.klass[r] = (|set_ceiling) ? CLASS_CEILING : CLASS_DUE;
-      cand.cmd[r]   = all_bank[r] ? CMD_RFMAB : CMD_RFMSB;
-      cand.banks[r] = all_bank[r] ? '1 : set_banks(chosen);
-      cand.row[r]   = '0;
     end
+
+    assign cand.valid[r] = active[r] && (|set_needed);
+    assign cand.klass[r] = (|set_ceiling) ? CLASS_CEILING : CLASS_DUE;
+    assign cand.cmd[r]   = all_bank[r] ? CMD_RFMAB : CMD_RFMSB;
+    assign cand.banks[r] = all_bank[r] ? '1 : set_banks(chosen);
+    assign cand.row[r]   = '0;
   end
 
 endmodule

@@ -32,7 +32,7 @@ run_one() {
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r rtl dv "$dir/"
+  cp -r rtl dv sw "$dir/"
 
   # The line may have moved since the draw: find its text once in the file
   if [[ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]]; then
