@@ -1,0 +1,135 @@
+<!-- ======================================================================== -->
+<!-- README.md : Cornet-RFM block overview, build and measured results       -->
+<!-- ======================================================================== -->
+
+# Cornet-RFM
+
+Cornet-RFM is a DDR5 refresh and row-hammer management engine for one server
+memory channel. It tracks up to 4 ranks of 32 banks, issues all-bank (REFab) and
+same-bank (REFsb) refresh at the 1x and 2x temperature rates with postponement
+and pull-in, keeps a rolling activation (RAA) count per bank that issues RFM,
+and, in the tracker build, follows hot rows and issues victim-row refresh (VRR).
+It hands commands to the command scheduler over one valid/ready port and drives
+a per-bank blocked mask back to it. Registers sit on APB4.
+
+The interface, registers and every ordering rule are specified in
+`doc/interface.rst`. The hot-row tracker and its activation bound are described
+in `doc/tracker.rst`, and the design review in `doc/design_review.rst`.
+
+## 1. Block diagram
+
+```
+  APB4 ---> crn_regs ------------- per-rank active configuration ------------+
+               ^  status, errors, counters                                   |
+               |                                                             v
+ rate_2x ---> crn_credit_timer x4 --- balance, ages, state ---> crn_refresh_seq
+ sr_req  ---> crn_sync ---^   |                                     |  refresh
+                              | sr_ack                              v  candidates
+ ACT lanes -+-> crn_act_account (128 RAA) --- RFM candidates ---> crn_cmd_arbiter ---> req port
+            |         | ceiling                                     ^        |
+            +-> crn_hot_row_tracker (tracker build) -- VRR ---------+        | issue event
+            |         | hold                                                 v
+            +-----------------------------------------------------> crn_bank_guard ---> blocked
+ pending_banks --> sequencer, arbiter          drain, rank state ---^
+```
+
+## 2. Features
+
+The following features are built and run under the tests in `dv/tests/list.txt`
+and `dv/tests/long.txt`.
+
+- Per-rank refresh credit in slots (a quarter of a round) from a 16.8
+  fixed-point interval accumulator, 1x and 2x rates switched at any cycle
+  without losing credit, a signed balance with postponement and pull-in limits,
+  a per-set age that bounds the gap between refreshes after a pull-in, forcing
+  at FORCE_LEVEL and a sticky late-refresh error.
+- All-bank refresh (REFab) and same-bank refresh (REFsb) rounds, each set exactly
+  once per round, with set choice by the scheduler's pending mask, forced drain,
+  and the per-bank pull-in rule.
+- 128 saturating RAA counters, decremented by refresh and RFM, RFMsb or RFMab
+  requests at RAA_IMT, a ceiling block at RAA_MMT from the cycle after the ACT.
+- A deadline arbiter with four classes, urgent replacement of a waiting request,
+  class-3 bank reservation and one command per cycle, and a guard that holds
+  every timed window exact to the cycle.
+- Self-refresh entry with settling, abort and exit, rank enable with a
+  conservative start, and a reset of the engine alone that loses no protection.
+- Tracker build: a 16-entry space-saving table per bank with periodic
+  mitigation, VRR with blast radius 1 to 4, the VRR reservation at the ceiling,
+  and VRR activations entered into the table.
+- APB4 registers with a shadow set loaded at round boundaries, range checks,
+  sticky errors with first-offender capture, interrupt and per-rank command
+  counters. The C header is `sw/crn_regs.h`.
+
+## 3. Builds and targets
+
+| Target | What it runs |
+|---|---|
+| `make ci` | `lint`, `elab` and `test`: the command that CI runs |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `make elab` | synthesis elaboration check on both builds: no latch, combinational loop, undriven or multiply driven net |
+| `make test` | every test in `dv/tests/list.txt` in Verilator with assertions on, from random initial state |
+| `make test-sim` | the same list in the team simulator |
+| `make synth` | synthesis of both builds on ASAP7, slow corner, 480 MHz |
+| `make formal` | SymbiYosys proofs in `formal/` |
+| `make mutants` | the mutant table in `dv/mutants/table.tsv` |
+
+The team tools and their versions are listed in `tools/README.rst`.
+
+## 4. Measured results
+
+The figures below were measured on this revision. Each row names the make
+target and test that produced it. Targets are the requirement figures.
+
+| Figure | Target | Measured | Target and test |
+|---|---|---|---|
+| REFab per rank in 30,720,000 cycles at TREFI 3,750.0 | exactly 8,192 | 8,192 on each of 4 ranks | `make test-long`, window_64ms_ab |
+| per-bank rounds per rank in the same span | exactly 8,192 | 8,192 (32,768 REFsb) on each rank | `make test-long`, window_64ms_pb |
+| refresh-busy time, saturated all-bank, 1x, TREFI 3,744 | 4.49 % +/- 0.05 | 4.485 % to 4.488 % per rank | `make test`, busy_fraction_1x |
+| refresh-busy time, saturated all-bank, 2x | 8.97 % +/- 0.05 | 8.974 % per rank | `make test`, busy_fraction_2x |
+| ACT requests blocked by refresh, per-bank mode, random reads at 1x | at most 2 % | 1.46 % of 153,577 | `make test`, per_bank_reads |
+| cycles with every bank of an active per-bank rank blocked | none | none | `make test`, per_bank_reads, dr3_pb_backlog |
+| RAA count, one bank, every bank of a rank, and all ranks hammered at one ACT per 22 cycles | never above RAA_MMT | never above RAA_MMT | `make test`, rfm_hammer |
+| highest RAA count, R = 4 with RFM withheld (tracker build) | at most RAA_MMT (48) | 48 | `make test`, dr1_vrr_ceiling |
+| rows over the device threshold, 16 aggressors per bank with decoys | none | none | `make test`, hot_rows |
+| VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.85 % mean, 0.92 % worst bank | `make test`, vrr_overhead |
+| setup slack at 480 MHz, base build, ASAP7 slow corner | >= 0 | +3.4 ps (estimate with layout wires), 42,326 cells | `make synth` |
+| setup slack at 480 MHz, tracker build | >= 0 | +31.8 ps (estimate with layout wires), 131,405 cells | `make synth` |
+
+Synthesis reports a second, ideal-clock figure before its repair step
+(-143 ps base, -230 ps tracker). The positive figures above are after repair,
+with estimated wires. Place and route has not been run, so neither figure is a
+signed-off timing result.
+
+## 5. Known issues
+
+Each line gives the issue and its reason. Tests that fail for a listed reason
+stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
+
+- `raa_dec_meets_act` seed 2 fails: a count probe gives up after 3,000 cycles
+  under forced per-bank refresh. The cause has not been analysed.
+- `refresh_pullin_zero` (refresh unit testbench) fails by design of the
+  specification change: it drives PULLIN_MAX = 0, which the register unit now
+  refuses, because settling from a balance of 1 ends at -3.
+- The 2 % limit on ACT requests blocked by refresh is met at 1x only. At 2x the
+  REFsb windows alone cover 3.4 % of each bank's time, and a run with random
+  rates measured 2.19 %.
+- The VRR overhead target has no stated traffic level. At the reset values
+  the VRR busy time is about 1.53 times the ACT rate per bank per cycle, so
+  the 1 % line is crossed at about one ACT per 153 cycles per bank.
+- The tracker's activation bound contains the growth of the table minimum
+  (bank ACTs / 16) since a row's last mitigation, as derived in
+  `doc/tracker.rst`. Over a full 64 ms window at the maximum ACT rate that term
+  is about 87,000, so the tracker protects only devices whose threshold is
+  above it. The tests set the threshold from the bound for their own length.
+- The two 64 ms tests run in the team simulator only (`make test-long`, about
+  14 minutes each). The Verilator build of the full testbench runs at only a
+  few thousand cycles per second, too slow for 30,720,000 cycles.
+- The tracker keeps one ACT per rank per cycle: of two ACTs to one rank in one
+  cycle (a protocol error) lane 1 is not entered into the table.
+- The scheduler model accepts a VRR only after its whole bank set has been
+  idle for tRC, so the tracker tests drive their own traffic around waiting
+  VRRs.
+- Not run yet: line and branch coverage, place and route (`make pnr`),
+  equivalence of a routed netlist, a gate-level test and the start from X of
+  the synthesized netlist. The per-landing CI takes about 30 minutes, above its
+  ten-minute aim, because of the 64 ms tests.
