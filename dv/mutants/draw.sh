@@ -78,7 +78,7 @@ pick() {
 # Rows
 # -----------------------------------------------------------------------------
 [[ -f $table ]] || printf 'id\tfile\tline\toperator\told\tnew\ttest\n' > "$table"
-next_id=$(($(wc -l < "$table")))
+next_id=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
 half=$((count / 2))
 
 { pick control "$half" "$@"; pick data "$((count - half))" "$@"; } |
