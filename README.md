@@ -62,16 +62,27 @@ and `dv/tests/long.txt`.
 
 ## 3. Builds and targets
 
+The test command is `make ci`, which runs `lint`, `elab`, `test`, `test-long`
+and `formal` and ends with a line `N passed, N failed`. CI calls it through
+`.ci/run`, which installs the Debian packages it needs and checks that the
+tools are on the PATH. The base build is `rtl/base.f` and the tracker build is
+`rtl/tracker.f` with `TRACKER_EN=1`. The register-file macro model for
+simulation is `dv/models/fakeregfile_32x46.sv`; synthesis maps the RAM wrapper
+onto the ASAP7 macro instead.
+
+The make targets are listed below.
+
 | Target | What it runs |
 |---|---|
-| `make ci` | `lint`, `elab` and `test`: the command that CI runs |
+| `make ci` | `lint`, `elab`, `test`, `test-long` and `formal`: the command that CI runs |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make elab` | synthesis elaboration check on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every test in `dv/tests/list.txt` in Verilator with assertions on, from random initial state |
 | `make test-sim` | the same list in the team simulator |
 | `make synth` | synthesis of both builds on ASAP7, slow corner, 480 MHz |
-| `make formal` | SymbiYosys proofs in `formal/` |
-| `make mutants` | the mutant table in `dv/mutants/table.tsv` |
+| `make test-long` | the two 64 ms tests in the team simulator |
+| `make formal` | SymbiYosys proofs in `formal/`, then their concurrent SVA in the simulator |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy (not in CI yet) |
 
 The team tools and their versions are listed in `tools/README.rst`.
 
