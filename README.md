@@ -140,7 +140,17 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
 - The scheduler model accepts a VRR only after its whole bank set has been
   idle for tRC, so the tracker tests drive their own traffic around waiting
   VRRs.
+- Mutants (`make mutants`, deliberate test bugs on copies): of the 30 rows of
+  `dv/mutants/table.tsv`, 24 were killed by their unit tests and 6 survived:
+  m09 (`crn_vrr_gen` held-candidate switch) and five reset-value faults (m17,
+  m26 in the credit timer, m21, m29 in the refresh sequencer, m30 in the tracker
+  pipeline). None has a new test or an equivalence proof yet, so the target is
+  not in CI.
+- The bounded-balance proof of the credit timer runs at a reduced TREFI
+  (16.0 to 17.0 cycles); at full scale it did not finish. Per-bank mode,
+  self-refresh and the URGENT_LATE timer are not in the proofs.
 - Not run yet: line and branch coverage, place and route (`make pnr`),
   equivalence of a routed netlist, a gate-level test and the start from X of
-  the synthesized netlist. The per-landing CI takes about 30 minutes, above its
-  ten-minute aim, because of the 64 ms tests.
+  the synthesized netlist. Synthesis was not rerun after the last change to
+  activation accounting. The per-landing CI took 33 minutes on a loaded
+  machine, above its ten-minute aim, mainly because of the 64 ms tests.
