@@ -103,11 +103,11 @@ target and test that produced it. Targets are the requirement figures.
 | highest RAA count, R = 4 with RFM withheld (tracker build) | at most RAA_MMT (48) | 48 | `make test`, dr1_vrr_ceiling |
 | rows over the device threshold, 16 aggressors per bank with decoys | none | none | `make test`, hot_rows |
 | VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.85 % mean, 0.92 % worst bank | `make test`, vrr_overhead |
-| setup slack at 480 MHz, base build, ASAP7 slow corner | >= 0 | +3.4 ps (estimate with layout wires), 42,326 cells | `make synth` |
-| setup slack at 480 MHz, tracker build | >= 0 | +31.8 ps (estimate with layout wires), 131,405 cells | `make synth` |
+| setup slack at 480 MHz, base build, ASAP7 slow corner | >= 0 | +9.4 ps (estimate with layout wires), 38,613 cells | `make synth` |
+| setup slack at 480 MHz, tracker build | >= 0 | +43.2 ps (estimate with layout wires), 116,344 cells | `make synth` |
 
 Synthesis reports a second, ideal-clock figure before its repair step
-(-143 ps base, -230 ps tracker). The positive figures above are after repair,
+(-136 ps base, -247 ps tracker). The positive figures above are after repair,
 with estimated wires. Place and route has not been run, so neither figure is a
 signed-off timing result.
 
@@ -151,6 +151,5 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   self-refresh and the URGENT_LATE timer are not in the proofs.
 - Not run yet: line and branch coverage, place and route (`make pnr`),
   equivalence of a routed netlist, a gate-level test and the start from X of
-  the synthesized netlist. Synthesis was not rerun after the last change to
-  activation accounting. The per-landing CI took 33 minutes on a loaded
+  the synthesized netlist. The per-landing CI took 33 minutes on a loaded
   machine, above its ten-minute aim, mainly because of the 64 ms tests.
