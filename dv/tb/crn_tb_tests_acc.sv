@@ -532,7 +532,6 @@ module crn_tb_tests_acc
   int dm_cmd;
   int dm_before;
   int dm_dec;
-  int dm_win_saved;
   bit dm_valid;
   bit dm_done;
   bit dm_arm;
@@ -602,19 +601,6 @@ module crn_tb_tests_acc
         end
       end
     endcase
-  end
-
-  // The rank checker exempts an injected ACT from its blocked check but not
-  // from its window check, so the window record of the one target bank is
-  // closed for the cycle of the ACT and restored after it.
-  always @(negedge crn_tb.clk) begin : dm_window
-    if (dm_state == 2) begin
-      dm_win_saved = crn_tb.u_chk.win_end[dm_bank];
-      if (crn_tb.u_chk.win_end[dm_bank] > crn_tb.cycle)
-        crn_tb.u_chk.win_end[dm_bank] = crn_tb.cycle;
-    end else if (dm_state == 3) begin
-      crn_tb.u_chk.win_end[dm_bank] = dm_win_saved;
-    end
   end
 
   task automatic dec_phase(input bit per_bank, input int imt, input int ref_dec, input int rfm_dec,
