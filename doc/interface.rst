@@ -671,7 +671,8 @@ Field                 Width    Meaning
 ====================  =======  ===================================================
 entry *i*.row         18       row of entry *i* (0 to 15)
 entry *i*.count       16       count of entry *i*, 0 means the entry is empty
-period                10       activations entered since the last mitigation
+period                10       activations entered since the last mitigation,
+                               1,023 while a mitigation is deferred (step 3)
 tie                   4        entry at which the tie order starts
 ====================  =======  ===================================================
 
@@ -694,8 +695,9 @@ table in this order:
    pending aggressor of the bank, its count is set to *m* of step 1, the tie
    pointer moves to the entry after it, and the period returns to zero.
 3. If the period reaches *T* while a mitigation is still pending, the bank is
-   held (section 11.6), the period stays at *T*, and the mitigation is made by
-   the first activation entered after the pending one has been issued.
+   held (section 11.6), the period is set to 1,023, and the mitigation is made
+   by the first activation entered after the pending one has been issued,
+   whatever *T* is by then.
 4. If every count is 32,768 or more, 32,768 is subtracted from every count.
 
 Steps 2 and 4 apply together when they meet in one update. A period that a
@@ -801,3 +803,98 @@ counted by the model for the bank over the test's run. Over a full 64 ms
 window, at one activation per bank every tRC of about 22 cycles, *N* / 16 is
 about 87,000, so the tracker does not protect a device whose threshold is
 below that against the pattern of the tracker design note.
+
+After a commit that changes *T* or *R*, *B* is taken with the largest *T* and
+the largest *R* in force since the table's last reset. A row pair that a raised
+*R* or ROW_MAX makes a victim pair is counted from the first cycle in which
+the new set is active, and a pair that a lowered *R* or ROW_MAX removes is no
+longer checked. A table emptied by TRK_EN (section 11.8) counts as reset.
+
+11.8 Rank state and configuration changes
+-----------------------------------------
+
+The tracker state of a rank (tables, pending mitigations, holds, the candidate
+register and the VRR queue) is cleared only by reset and by TRK_EN. The rank
+state gates only whether the candidate is shown, so every mitigation made
+before the rank leaves ACTIVE is completed after it returns. A commit changes
+what the tracker decides after the load and never changes a mitigation that
+has already been made. A commit that loads in cycle *L* changes the active
+set from cycle *L* + 1. A DISABLED rank follows the shadow set (section 8.1),
+and each change of its active set has the outcome of a commit.
+
+The outcome of each event is given in the following table. "Kept" means that
+the state goes on exactly as in ACTIVE and is served from where it stands once
+the rank is ACTIVE again.
+
+=====================  ==============  ===============  ================  =============  ==========================================
+Event                  Pending         Hold             VRR candidate     VRR queue      Why the victims are safe
+                       mitigation
+=====================  ==============  ===============  ================  =============  ==========================================
+ACTIVE to SETTLING     kept            kept, the bank   not shown, a VRR  kept, drains   No ACT reaches the rank until it is ACTIVE
+(self-refresh entry                    is also blocked  waiting at the    into the       again (section 5.1), so the exposure of a
+or RANK_EN cleared)                    by the rank      port turns        table          pending victim does not grow. After the
+                                       state            urgent and is                    return the mitigation completes under the
+                                                        issued (7.3)                     hold of section 11.6.
+SETTLING to ACTIVE     kept            kept             shown again       kept           As above. Nothing was dropped.
+(entry aborted)
+SELF_REFRESH, then     kept            kept             not shown         kept, drains   No ACT in self-refresh. The device's own
+ACTIVE                                                                                   refresh in self-refresh is not counted on,
+                                                                                         because a short stay refreshes few rows.
+DISABLED and OPENING,  kept while      kept             not shown, and    kept, drains   No ACT reaches a DISABLED or OPENING rank.
+then ACTIVE            TRK_EN stays 1                   after the                        The conservative start (section 7.2)
+(RANK_EN cleared and                                    conservative                     relies on RFM, which is the device's own
+set)                                                    start held back                  mitigation and is not trusted in this
+                                                        by ``vrr_ok``                    build, so the mitigation is not dropped.
+                                                        until the first
+                                                        decrement of the
+                                                        bank (5.4)
+TRK_EN cleared         dropped         dropped, the     not shown from    emptied, in    The user has declared the device's own
+                       in *L* + 1      bank is no       *L* + 1           flight         mitigation sufficient. RFM accounting
+                                       longer blocked                     activations    goes on.
+                                       by the hold                        dropped, the
+                                       from *L* + 2                       tables empty
+TRK_EN set again       none            none             none              empty          The tables start empty, and the bound of
+                                                                                         section 11.7 counts from *L* + 1.
+Commit changing *T*    kept            kept             unchanged         unchanged      A shortened period ends at the next
+                                                                                         activation, and a deferred mitigation is
+                                                                                         made by the first activation after the
+                                                                                         pending one whatever *T* is (11.2).
+Commit changing *R*    kept with the   kept             unchanged, its    unchanged      The victims of a mitigation are fixed when
+or ROW_MAX             victims fixed                    row stays                        it is made. A row that only the new values
+                       when it was                                                       make a victim is covered by the next
+                       made                                                              mitigation of its aggressor, and a smaller
+                                                                                         set is the user's statement of the device.
+=====================  ==============  ===============  ================  =============  ==========================================
+
+The following cycle cases follow from these rules and from sections 11.3 to
+11.6. A lane ACT is in cycle *u*, a handshake in cycle *t* and a commit load
+in cycle *L*.
+
+1. A VRR handshaken in cycle *t* when the rank is SETTLING from cycle *t* + 1
+   (``sr_req`` seen in cycle *t*) takes its victim and joins the queue in
+   cycle *t* + 1, as in ACTIVE. The rank cannot settle before cycle *t* + 2
+   (section 7.3), and the VRR activation is entered while the rank is
+   SETTLING or SELF_REFRESH.
+2. A VRR loaded into the output register in the last ACTIVE cycle is shown in
+   the first SETTLING cycle, turns urgent and is counted like any other VRR
+   at its handshake.
+3. A VRR activation entered while the rank is not ACTIVE can end a period. It
+   then makes a mitigation or a hold as in ACTIVE, which is served after the
+   return.
+4. Whether an activation ends the period is decided with *T* of cycle *u* + 2,
+   and the victims of the mitigation it makes use *R* and ROW_MAX of cycle *u*
+   + 5, the cycle of the write. So a commit that loads in cycle *u* + 4, the
+   cycle of the decision, gives that mitigation the new *R* and ROW_MAX, and
+   a commit that loads in cycle *u* + 5 or later leaves it the old ones.
+5. A mitigation that is part-issued when a commit lowers *R* or ROW_MAX still
+   issues every victim it was made with, including rows above the new
+   ROW_MAX. One made with a smaller *R* is not widened.
+6. A commit loads only when no request of the rank is in the output register
+   or was handshaken in the previous cycle (section 8.1), so no VRR event of
+   the rank meets the change of TRK_EN in cycle *L* + 1. A VRR of the rank
+   loaded into the output register in cycle *L* is still issued (section 3.2)
+   and is ignored by the tracker when TRK_EN has been cleared.
+7. A held bank whose TRK_EN is cleared in cycle *L* + 1 is unblocked from cycle
+   *L* + 2 unless another cause of section 4 blocks it.
+8. When TRK_EN is set in cycle *L* + 1, a lane ACT of cycle *L* is entered into
+   the empty table.
