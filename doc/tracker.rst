@@ -68,16 +68,16 @@ The budget per stage at the slow corner (period 2.083 ns) is estimated below
 from a 16-bit compare of about 0.55 ns and a 2:1 multiplexer of about 0.1 ns.
 These are estimates. No synthesis timing report of the unit exists yet.
 
-=====  ===================================================  ==========
-Stage  Longest path                                         Estimate
-=====  ===================================================  ==========
+=====  ====================================================  ==========
+Stage  Longest path                                          Estimate
+=====  ====================================================  ==========
 1      RAM clock-to-data 0.22 ns, fresh gate, tie distance,  1.8 ns
        two levels of 20-bit compare and select
-2      two levels of 16-bit compare and select, entry       1.5 ns
+2      two levels of 16-bit compare and select, entry        1.5 ns
        select
 3      20-bit compare, entry decode, count select,           1.3 ns
        16-input AND, top-bit clear
-=====  ===================================================  ==========
+=====  ====================================================  ==========
 
 3. Memory
 =========
@@ -172,15 +172,15 @@ with *N* the activations of the bank since the later of the table's last
 reset and the victim's last normal refresh. The terms at the reset values
 (*T* = 64, *R* = 2, *T*\ :sub:`e` = 68) are listed below.
 
-=========================  ===========================  ===========
-Term                       Formula                      Value
-=========================  ===========================  ===========
-spread                     *T*\ :sub:`e` (*H*\ :sub:`15`  294
+=========================  ===============================  ===========
+Term                       Formula                          Value
+=========================  ===============================  ===========
+spread                     *T*\ :sub:`e` (*H*\ :sub:`15`    294
                            + 1)
-service                    *T* + 2\ *R* + 6             74
-minimum offset             *T*\ :sub:`e`                68
-minimum growth             *N* / 16                     *N* / 16
-=========================  ===========================  ===========
+service                    *T* + 2\ *R* + 6                 74
+minimum offset             *T*\ :sub:`e`                    68
+minimum growth             *N* / 16                         *N* / 16
+=========================  ===============================  ===========
 
 4.6 The minimum-growth term
 ---------------------------
@@ -219,7 +219,77 @@ formula with *N* the largest activation count of any bank in its run. For
 example, a 200,000-cycle run that keeps one bank at the spacing limit has *N*
 of at most 25,000 lane ACTs plus their VRRs, and a threshold of about 2,100.
 
-5. Verification
+5. Rank state and configuration changes
+=======================================
+
+5.1 Rank state
+--------------
+
+The table pipeline and the victim generator run on TRK_EN alone. The rank
+state enters only at the candidate output, so the outcomes of section 11.8
+of the interface specification need no logic of their own for SETTLING,
+SELF_REFRESH, DISABLED and OPENING. A pending mitigation, a hold and the VRR
+queue are carried through these states and are served once the rank is
+ACTIVE again.
+
+Dropping the pending victims at self-refresh entry was considered and not
+taken. The device refreshes every row during self-refresh only if it stays
+there for a whole refresh window, and a power manager may leave after a few
+microseconds. Issuing the pending victims before ``sr_ack`` was not taken
+either, because it would lengthen SETTLING by up to 2\ *R* VRRs per bank, each
+subject to ``vrr_ok``, while the victims gain nothing by it: no ACT reaches the
+rank between the start of SETTLING and the return to ACTIVE, so the
+activations counted against a pending victim do not grow. After the return
+the hold of section 11.6 applies unchanged, and the terms of section 4.5 are
+counted in activations, not in time.
+
+A disabled rank keeps its tables for the same reason. Clearing them would let
+a row that had nearly reached the head of its table start again from the
+minimum, so the activations of that row between two refreshes of its victim
+could approach twice the bound. The conservative start of a re-enabled rank
+puts every RAA count at RAA_MMT and sends RFM first, and RFM relies on the
+device's own mitigation, which is what this build does not trust. The
+conservative start holds a pending VRR back through ``vrr_ok`` until the first
+decrement of its bank, which is the order the accounting needs anyway.
+
+5.2 TRK_EN
+----------
+
+TRK_EN is the only control that drops tracker state. Its clear resets the
+queue pointers, the pipeline valid bits, the fresh bits, the victim masks,
+the holds and the candidate register in the first cycle in which the active
+set shows 0, and ``hold_next`` falls in that cycle. Clearing TRK_EN is the
+user's statement that the device's own mitigation is enough, and RFM
+accounting goes on. A commit loads only with the rank's output register empty
+and no handshake in the previous cycle, so no VRR event meets the change. A
+VRR that the arbiter loads in the cycle of the load is still issued under the
+port rules, and the tracker ignores its event.
+
+5.3 Commits
+-----------
+
+A mitigation stores its victims as a mask of slots computed from *R* and
+ROW_MAX in the cycle of the write, so a later commit cannot change it.
+Widening a pending mitigation to a raised *R* was not taken: it would need the
+row comparisons of the victim mask once per bank instead of once per rank,
+and a row that only the new radius makes a victim is covered by the next
+mitigation of its aggressor, which the bound of section 4.5 already allows
+for (the activations of the aggressor since the load are at most those since
+its previous mitigation). The period end is decided in stage 1 with *T* of
+that cycle, while *R* and ROW_MAX are read in stage 4. Carrying *R* and
+ROW_MAX along the pipeline would cost 21 flops per stage and rank and give
+no protection, so the specification states the two cycles instead.
+
+A deferred mitigation sets the period to its largest value, 1,023, rather
+than to *T*. With the old value a commit that raised *T* while a bank was held
+postponed the deferred mitigation by the difference, so step 3 of section
+11.2 held only for a constant *T*. The 11-bit compare of stage 1 then ends the
+period at the first activation whatever *T* is. The bound of section 4.5 is
+taken with the largest *T* and *R* in force since the table's last reset,
+because a round holds at most *T* + 2\ *R* activations of the period in which
+it started.
+
+6. Verification
 ===============
 
 The unit testbench ``dv/unit/crn_tracker_tb.sv`` drives the tracker alone. Its
