@@ -456,7 +456,9 @@ module crn_trk_pipe
       new_word.tie                  = mit_idx + 1'b1;
       new_word.period               = '0;
     end else if (p3_period_end_q) begin
-      new_word.period = trk_period;
+      // Deferred: park at the top, so that a commit raising TRK_PERIOD
+      // cannot postpone the mitigation owed once the pending one is issued.
+      new_word.period = '1;
     end else begin
       new_word.period = p3_period_next_q;
     end

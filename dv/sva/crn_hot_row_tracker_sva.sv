@@ -4,7 +4,9 @@
 
 module crn_hot_row_tracker_sva
   import crn_pkg::*;
-(
+#(
+    parameter int VICTIMS = 2 * RADIUS_MAX
+) (
     input logic                                   clk,
     input logic                                   rst_n,
     input logic [  NUM_RANKS-1:0]                 trk_en,
@@ -19,7 +21,13 @@ module crn_hot_row_tracker_sva
     input logic [  NUM_RANKS-1:0][     BANKS-1:0] cand_banks,
     input logic [  NUM_RANKS-1:0][ ROW_WIDTH-1:0] cand_row,
     input logic [  NUM_RANKS-1:0]                 cand_held,
-    input logic [TOTAL_BANKS-1:0]                 hold_next
+    input logic [TOTAL_BANKS-1:0]                 hold_next,
+    input logic [  NUM_RANKS-1:0]                 vrr_valid,
+    input logic [ BANK_WIDTH-1:0]                 vrr_bank,
+    input logic [  NUM_RANKS-1:0]                 mit_valid,
+    input logic [  NUM_RANKS-1:0][BANK_WIDTH-1:0] mit_bank,
+    input logic [  NUM_RANKS-1:0][ VICTIMS-1:0]   new_victims,
+    input logic [  NUM_RANKS-1:0][     BANKS-1:0] pending
 );
 
   // Lane-rule checks are switched off by +crn_act_errors in tests that break
@@ -109,6 +117,51 @@ module crn_hot_row_tracker_sva
 
     c_hold :
     cover property (@(posedge clk) disable iff (!rst_n) cand_valid[r] && cand_ceiling[r]);
+
+    // -------------------------------------------------------------------------
+    // Mitigations across rank state and configuration changes
+    // -------------------------------------------------------------------------
+    // Victims left per bank, counted from the mitigation alone: each issued
+    // VRR takes one, TRK_EN clears them, and nothing else changes them.
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      localparam int LeftWidth = $clog2(VICTIMS + 1);
+
+      logic [LeftWidth-1:0] left_q;
+      logic [LeftWidth-1:0] left_after;
+      logic                 taken;
+      logic                 made;
+
+      assign taken      = vrr_valid[r] && (vrr_bank == BANK_WIDTH'(b)) && (left_q != '0);
+      assign made       = mit_valid[r] && (mit_bank[r] == BANK_WIDTH'(b));
+      assign left_after = left_q - LeftWidth'(taken);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !trk_en[r]) begin
+          left_q <= '0;
+        end else if (made) begin
+          left_q <= LeftWidth'($countones(new_victims[r]));
+        end else begin
+          left_q <= left_after;
+        end
+      end
+
+      a_victims_fixed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       trk_en[r] |-> (pending[r][b] == (left_after != '0)));
+
+      a_hold_until_last_victim :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (trk_en[r] && hold_q[b] && (left_after != '0) && !made)
+                       |-> hold_next[r*BANKS+b]);
+
+      a_hold_only_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       hold_next[r*BANKS+b] |-> (made || (left_after != '0)));
+
+      c_pending_off_active :
+      cover property (@(posedge clk) disable iff (!rst_n)
+                      trk_en[r] && !active[r] && (left_q != '0));
+    end
   end
 
 endmodule
@@ -138,5 +191,16 @@ bind crn_hot_row_tracker crn_hot_row_tracker_sva u_sva (
     .cand_banks(cand.banks),
     .cand_row(cand.row),
     .cand_held(cand.held),
-    .hold_next(block.hold_next)
+    .hold_next(block.hold_next),
+    .vrr_valid({g_rank[3].vrr_valid, g_rank[2].vrr_valid, g_rank[1].vrr_valid, g_rank[0].vrr_valid}),
+    .vrr_bank(ev_bank),
+    .mit_valid({g_rank[3].mit_valid, g_rank[2].mit_valid, g_rank[1].mit_valid, g_rank[0].mit_valid}),
+    .mit_bank({g_rank[3].mit_bank, g_rank[2].mit_bank, g_rank[1].mit_bank, g_rank[0].mit_bank}),
+    .new_victims({
+      g_rank[3].u_gen.new_victims,
+      g_rank[2].u_gen.new_victims,
+      g_rank[1].u_gen.new_victims,
+      g_rank[0].u_gen.new_victims
+    }),
+    .pending({g_rank[3].pending, g_rank[2].pending, g_rank[1].pending, g_rank[0].pending})
 );

@@ -29,7 +29,8 @@ module crn_trk_pipe_sva
     input logic                       p3_valid_q,
     input logic [TRK_COUNT_WIDTH-1:0] p3_upd_count_q,
     input logic                       mit_valid,
-    input logic                       hold_set
+    input logic                       hold_set,
+    input logic [TRK_PERIOD_WIDTH-1:0] written_period
 );
 
   // Lane-rule checks are switched off by +crn_act_errors in tests that break
@@ -53,6 +54,14 @@ module crn_trk_pipe_sva
   a_mitigate_or_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !(mit_valid && hold_set));
 
+  // A deferred mitigation must end the period at the next activation, even
+  // after a commit that raises TRK_PERIOD
+  a_deferred_period_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_set |-> (&written_period));
+
+  a_off_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !trk_en |-> !write_en);
+
   // ---------------------------------------------------------------------------
   // VRR queue
   // ---------------------------------------------------------------------------
@@ -69,6 +78,10 @@ module crn_trk_pipe_sva
 
   a_commit_was_busy :
   assert property (@(posedge clk) disable iff (!rst_n) commit_vrr |-> queue_busy_q);
+
+  a_off_queue_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !trk_en |=> ((queue_count_q == '0) && !queue_busy_q));
 
   a_one_vrr_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(flight_valid & flight_vrr));
@@ -104,5 +117,6 @@ bind crn_trk_pipe crn_trk_pipe_sva #(
     .p3_valid_q    (p3_valid_q),
     .p3_upd_count_q(p3_upd_count_q),
     .mit_valid     (mit_valid),
-    .hold_set      (hold_set)
+    .hold_set      (hold_set),
+    .written_period(p4_word_q.period)
 );
