@@ -75,7 +75,6 @@ module crn_tb_sched
   logic                   intent_plain;
   logic                   intent;
   logic                   closed;
-  int                     set_last_act      [     RANKS] [SETS];
 
   function automatic bit in_intent(input int f);
     return intent && ((f >> 5) == int'(req_rank)) && req_banks[f&(BANKS-1)];
@@ -85,11 +84,11 @@ module crn_tb_sched
     intent_plain = (ready_mode == READY_COOP) || (ready_mode == READY_HIGH) ||
         ((ready_mode == READY_RANDOM) && (withhold_left == 0));
     intent = req_valid && (req_urgent || intent_plain);
+    // Only the target banks must be closed, so a one-bank VRR does not wait
+    // for the other banks of its set
     closed = 1'b1;
-    for (int s = 0; s < SETS; s++) begin
-      if ((req_banks & set_mask(s)) != 0) begin
-        if (cycle < set_last_act[int'(req_rank)][s] + T_RC) closed = 1'b0;
-      end
+    for (int b = 0; b < BANKS; b++) begin
+      if (req_banks[b] && (cycle < last_act[int'(req_rank)*BANKS+b] + T_RC)) closed = 1'b0;
     end
     if (ready_mode == READY_HIGH) req_ready = 1'b1;
     else if (!req_valid || !closed) req_ready = 1'b0;
@@ -154,7 +153,6 @@ module crn_tb_sched
     n_urgent_accept   = 0;
     n_accept          = 0;
     max_urgent_wait   = 0;
-    for (int r = 0; r < RANKS; r++) for (int st = 0; st < SETS; st++) set_last_act[r][st] = -1000;
     for (int b = 0; b < FLAT_BANKS; b++) begin
       queue[b]    = 0;
       head_hit[b] = 1'b0;
@@ -219,7 +217,6 @@ module crn_tb_sched
       end
       if (act_valid[l]) begin
         last_act[int'(act_rank[l])*BANKS+int'(act_bank[l])] <= cycle;
-        set_last_act[int'(act_rank[l])][int'(act_bank[l])&(SETS-1)] <= cycle;
       end
     end
     inject_now <= inject_req;
