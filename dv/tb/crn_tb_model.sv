@@ -741,4 +741,546 @@ module crn_tb_model
     sr_d2 <= rst_n ? sr_d1 : '0;
   end
 
+  // ===========================================================================
+  // Hot-row tracker (tracker build)
+  // ===========================================================================
+  // The tables, the VRR queue and the entry pipeline follow section 11 of the
+  // interface specification cycle by cycle, so that every VRR row and every
+  // hold is predicted exactly. The step of cycle c sees the lanes of cycle c
+  // - 1, which are entered in cycle c, and the VRR handshaken in cycle c - 1.
+  localparam int TRK_ENTRIES = 16;
+  localparam int TRK_HALF = 32768;
+  localparam int TRK_QUEUE = 4;
+  localparam int TRK_WRITE = 4;
+  localparam int TRK_DEFERRED = 1023;
+
+  typedef struct {
+    bit vrr;
+    int bank;
+    int row;
+    int entered;
+    bit cancelled;
+    bit decided;
+    bit mitigate;
+    int period_t;
+  } trk_op_t;
+
+  typedef struct {
+    int bank;
+    int row;
+  } trk_vrr_t;
+
+  int       trk_row          [RANKS][BANKS][TRK_ENTRIES];
+  int       trk_cnt          [RANKS][BANKS][TRK_ENTRIES];
+  int       trk_period       [RANKS][BANKS];
+  int       trk_tie          [RANKS][BANKS];
+  int       trk_victims      [RANKS][BANKS][$];
+  int       trk_aggressor    [RANKS][BANKS];
+  int       trk_vfull        [RANKS][BANKS];
+  bit       trk_held         [RANKS][BANKS];
+  trk_vrr_t trk_queue        [RANKS][$];
+  trk_op_t  trk_flight       [RANKS][$];
+  bit       trk_lane_valid   [LANES];
+  int       trk_lane_rank    [LANES];
+  int       trk_lane_bank    [LANES];
+  int       trk_lane_row     [LANES];
+  bit       trk_ev_valid;
+  int       trk_ev_rank;
+  int       trk_ev_bank;
+  int       trk_ev_row;
+
+  // Read by the checkers: the hold block of this cycle, the last cycle a
+  // bank was held, and the last cycle a VRR to the bank was in the output
+  // register
+  bit       trk_hold_q       [FLAT_BANKS];
+  int       trk_hold_last    [FLAT_BANKS];
+  int       trk_resv_last    [FLAT_BANKS];
+
+  // A lane ACT closer than TRK_ACT_SPACING to the previous one of its bank
+  // can lose an update (section 11.3), so the model stops checking that
+  // bank's rows and hold until its table is emptied
+  bit       trk_inexact      [FLAT_BANKS];
+  int       trk_n_inexact;
+
+  // Statistics
+  int       trk_mitigations;
+  int       trk_holds;
+  int       trk_cancels;
+  int       trk_vrr_entered;
+  int       trk_vrr_checked;
+  int       trk_req_checked;
+  int       trk_hold_checked;
+  int       trk_urgent_checked;
+  int       trk_max_queue;
+  int       trk_spread_max;
+
+  initial begin
+    trk_mitigations    = 0;
+    trk_holds          = 0;
+    trk_cancels        = 0;
+    trk_vrr_entered    = 0;
+    trk_vrr_checked    = 0;
+    trk_req_checked    = 0;
+    trk_hold_checked   = 0;
+    trk_urgent_checked = 0;
+    trk_max_queue      = 0;
+    trk_spread_max     = 0;
+    trk_n_inexact      = 0;
+    trk_ev_valid       = 1'b0;
+    for (int r = 0; r < RANKS; r++) trk_clear(r);
+    for (int l = 0; l < LANES; l++) trk_lane_valid[l] = 1'b0;
+    for (int b = 0; b < FLAT_BANKS; b++) begin
+      trk_hold_q[b]    = 1'b0;
+      trk_hold_last[b] = -100;
+      trk_resv_last[b] = -100;
+    end
+  end
+
+  function automatic void trk_clear(input int r);
+    for (int b = 0; b < BANKS; b++) begin
+      for (int e = 0; e < TRK_ENTRIES; e++) begin
+        trk_row[r][b][e] = 0;
+        trk_cnt[r][b][e] = 0;
+      end
+      trk_period[r][b]    = 0;
+      trk_tie[r][b]       = 0;
+      trk_aggressor[r][b] = -1;
+      trk_victims[r][b].delete();
+      trk_held[r][b] = 1'b0;
+    end
+    trk_queue[r].delete();
+    trk_flight[r].delete();
+    for (int b = 0; b < BANKS; b++) trk_inexact[r*BANKS+b] = 1'b0;
+  endfunction
+
+  // Victims x - 1, x + 1, x - 2, ... up to the blast radius, inside 0 to ROW_MAX
+  function automatic void trk_mitigate(input int r, input int b, input int row);
+    trk_victims[r][b].delete();
+    trk_aggressor[r][b] = row;
+    trk_vfull[r][b]     = 0;
+    for (int d = 1; d <= active[r].blast_radius; d++) begin
+      if ((row - d >= 0) && (row - d <= active[r].row_max)) trk_victims[r][b].push_back(row - d);
+      if (row + d <= active[r].row_max) trk_victims[r][b].push_back(row + d);
+    end
+    trk_vfull[r][b] = trk_victims[r][b].size();
+    trk_mitigations++;
+  endfunction
+
+  // One activation written into a bank's table (section 11.2)
+  task automatic trk_update(input int r, input int b, input int row, input bit mitigate,
+                            input int period_t, output bit mit_done, output int mit_row,
+                            output bit period_end);
+    int hit;
+    int low;
+    int low_idx;
+    int high;
+    int high_idx;
+    int period;
+    bit all_high;
+    mit_done   = 1'b0;
+    mit_row    = 0;
+    period_end = 1'b0;
+
+    // Step 1: hit or replace the lowest entry
+    low     = trk_cnt[r][b][0];
+    low_idx = 0;
+    for (int e = 1; e < TRK_ENTRIES; e++) begin
+      if (trk_cnt[r][b][e] < low) begin
+        low     = trk_cnt[r][b][e];
+        low_idx = e;
+      end
+    end
+    hit = -1;
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      if ((trk_cnt[r][b][e] != 0) && (trk_row[r][b][e] == row)) hit = e;
+    end
+    if (hit >= 0) trk_cnt[r][b][hit]++;
+    else begin
+      trk_row[r][b][low_idx] = row;
+      trk_cnt[r][b][low_idx] = low + 1;
+    end
+
+    // Steps 2 and 3: period end, mitigation or hold. The period ends with T
+    // of the cycle after the entry, and a deferred mitigation is made by the
+    // first activation after the pending one is issued, whatever T is then
+    // (sections 11.2 and 11.8).
+    period = trk_period[r][b] + 1;
+    if ((trk_period[r][b] == TRK_DEFERRED) || (period >= period_t)) begin
+      period_end = 1'b1;
+      if (mitigate) begin
+        high     = -1;
+        high_idx = 0;
+        for (int k = 0; k < TRK_ENTRIES; k++) begin
+          if (trk_cnt[r][b][(trk_tie[r][b]+k)%TRK_ENTRIES] > high) begin
+            high_idx = (trk_tie[r][b] + k) % TRK_ENTRIES;
+            high     = trk_cnt[r][b][high_idx];
+          end
+        end
+        mit_done = 1'b1;
+        mit_row = trk_row[r][b][high_idx];
+        trk_cnt[r][b][high_idx] = low;
+        trk_tie[r][b] = (high_idx + 1) % TRK_ENTRIES;
+        trk_period[r][b] = 0;
+      end else trk_period[r][b] = TRK_DEFERRED;
+    end else trk_period[r][b] = period;
+
+    // Step 4: normalization
+    all_high = 1'b1;
+    for (int e = 0; e < TRK_ENTRIES; e++) all_high &= (trk_cnt[r][b][e] >= TRK_HALF);
+    if (all_high) for (int e = 0; e < TRK_ENTRIES; e++) trk_cnt[r][b][e] -= TRK_HALF;
+
+    low  = trk_cnt[r][b][0];
+    high = trk_cnt[r][b][0];
+    for (int e = 1; e < TRK_ENTRIES; e++) begin
+      if (trk_cnt[r][b][e] < low) low = trk_cnt[r][b][e];
+      if (trk_cnt[r][b][e] > high) high = trk_cnt[r][b][e];
+    end
+    if (high - low > trk_spread_max) trk_spread_max = high - low;
+    if (high >= 2 * TRK_HALF) do_fail($sformatf("tracker rank %0d bank %0d count overflow", r, b));
+  endtask
+
+  // One rank, one cycle
+  task automatic trk_rank_step(input int r);
+    trk_vrr_t push;
+    bit       pushed;
+    int       lane;
+    bit       busy;
+    trk_op_t  op;
+    bit       mit_done;
+    int       mit_row;
+    bit       period_end;
+
+    if (active[r].trk_en == 0) begin
+      trk_clear(r);
+      return;
+    end
+
+    // A VRR handshaken in the previous cycle takes the bank's first victim
+    // and joins the queue
+    pushed = 1'b0;
+    if (trk_ev_valid && (trk_ev_rank == r)) begin
+      if (trk_inexact[r*BANKS+trk_ev_bank]) begin
+        if ((trk_victims[r][trk_ev_bank].size() != 0) &&
+            (trk_victims[r][trk_ev_bank][0] == trk_ev_row))
+          void'(trk_victims[r][trk_ev_bank].pop_front());
+      end else if ((trk_victims[r][trk_ev_bank].size() == 0) ||
+          (trk_victims[r][trk_ev_bank][0] != trk_ev_row)) begin
+        do_fail($sformatf(
+                "VRR rank %0d bank %0d row %0d issued, pending victims %p",
+                r,
+                trk_ev_bank,
+                trk_ev_row,
+                trk_victims[r][trk_ev_bank]
+                ));
+      end else void'(trk_victims[r][trk_ev_bank].pop_front());
+      trk_vrr_checked++;
+      if (trk_queue[r].size() >= TRK_QUEUE) do_fail($sformatf("rank %0d VRR queue overflow", r));
+      push   = '{bank: trk_ev_bank, row: trk_ev_row};
+      pushed = 1'b1;
+    end
+    for (int b = 0; b < BANKS; b++) if (trk_victims[r][b].size() == 0) trk_held[r][b] = 1'b0;
+
+    // T taken in the cycle after the entry, mitigation or hold decided one
+    // cycle before the write
+    foreach (trk_flight[r][i]) begin
+      if (cycle - trk_flight[r][i].entered == 1) trk_flight[r][i].period_t = active[r].trk_period;
+      if (!trk_flight[r][i].cancelled && (cycle - trk_flight[r][i].entered == TRK_WRITE - 1)) begin
+        trk_flight[r][i].decided  = 1'b1;
+        trk_flight[r][i].mitigate = (trk_victims[r][trk_flight[r][i].bank].size() == 0);
+      end
+    end
+
+    // Entry: the lower lane with an ACT to the rank in the previous cycle,
+    // else the queue head
+    lane = -1;
+    for (int l = LANES - 1; l >= 0; l--) if (trk_lane_valid[l] && (trk_lane_rank[l] == r)) lane = l;
+    if (lane >= 0) begin
+      foreach (trk_flight[r][i]) begin
+        if (trk_flight[r][i].vrr && !trk_flight[r][i].cancelled &&
+            (trk_flight[r][i].bank == trk_lane_bank[lane])) begin
+          trk_flight[r][i].cancelled = 1'b1;
+          trk_cancels++;
+        end
+      end
+      trk_flight[r].push_back('{vrr: 1'b0, bank: trk_lane_bank[lane], row: trk_lane_row[lane],
+                              entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
+                              period_t: 0});
+    end else if (trk_queue[r].size() != 0) begin
+      busy = 1'b0;
+      foreach (trk_flight[r][i]) begin
+        if (!trk_flight[r][i].cancelled && (cycle - trk_flight[r][i].entered <= TRK_WRITE) &&
+            (cycle != trk_flight[r][i].entered) &&
+            (trk_flight[r][i].vrr || (trk_flight[r][i].bank == trk_queue[r][0].bank))) begin
+          busy = 1'b1;
+        end
+      end
+      if (!busy) begin
+        trk_flight[r].push_back('{vrr: 1'b1, bank: trk_queue[r][0].bank, row: trk_queue[r][0].row,
+                                entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
+                              period_t: 0});
+      end
+    end
+
+    // Write: the update lands, mitigations and holds take effect
+    foreach (trk_flight[r][i]) begin
+      op = trk_flight[r][i];
+      if ((cycle - op.entered == TRK_WRITE) && !op.cancelled) begin
+        if (!op.decided) do_fail("tracker model: activation written without a decision");
+        trk_update(r, op.bank, op.row, op.mitigate, op.period_t, mit_done, mit_row, period_end);
+        if (mit_done) trk_mitigate(r, op.bank, mit_row);
+        else if (period_end && (trk_victims[r][op.bank].size() != 0)) begin
+          if (!trk_held[r][op.bank]) trk_holds++;
+          trk_held[r][op.bank] = 1'b1;
+        end
+        if (op.vrr) begin
+          void'(trk_queue[r].pop_front());
+          trk_vrr_entered++;
+        end
+      end
+    end
+    for (int i = trk_flight[r].size() - 1; i >= 0; i--) begin
+      if (cycle - trk_flight[r][i].entered >= TRK_WRITE) trk_flight[r].delete(i);
+    end
+    if (pushed) trk_queue[r].push_back(push);
+    if (trk_queue[r].size() > trk_max_queue) trk_max_queue = trk_queue[r].size();
+  endtask
+
+  // A bank blocked by the tracker in this cycle: the hold, or the reservation
+  // of a VRR in the output register in this or the previous cycle (section
+  // 5.4 gives no cycle for the reservation, so both are allowed)
+  function automatic bit trk_cause(input int f);
+    bit resv;
+    if (!TRACKER_EN) return 1'b0;
+    if (trk_hold_q[f]) return 1'b1;
+    resv = (trk_resv_last[f] >= cycle - 1) ||
+        (req_valid && (int'(req_cmd) == C_VRR) && (int'(req_rank) == f / BANKS) &&
+         req_banks[f%BANKS]);
+    return resv && (raa[f] + 1 >= active[f/BANKS].raa_mmt);
+  endfunction
+
+  // Pending victims of every bank, for the end-of-test report
+  function automatic int trk_pending();
+    int n;
+    n = 0;
+    for (int r = 0; r < RANKS; r++) for (int b = 0; b < BANKS; b++) n += trk_victims[r][b].size();
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Rank state and configuration changes (section 11.8)
+  // ---------------------------------------------------------------------------
+  // Every event is counted with the tracker state it met: a pending
+  // mitigation, a held bank, a VRR in the queue or in flight, a mitigation
+  // with some but not all of its victims taken.
+  localparam int EV_SETTLING = 0;
+  localparam int EV_SELF_REFRESH = 1;
+  localparam int EV_DISABLED = 2;
+  localparam int EV_ACTIVE = 3;
+  localparam int EV_TRK_OFF = 4;
+  localparam int EV_PERIOD = 5;
+  localparam int EV_RADIUS = 6;
+  localparam int EV_KINDS = 7;
+
+  int   trk_ev_n         [EV_KINDS];
+  int   trk_ev_pend      [EV_KINDS];
+  int   trk_ev_held      [EV_KINDS];
+  int   trk_ev_queue     [EV_KINDS];
+  int   trk_ev_partial   [EV_KINDS];
+  int   trk_state_q      [RANKS];
+  cfg_t trk_cfg_q        [RANKS];
+  int   trk_off_at       [RANKS];
+  bit   trk_off_allowed  [RANKS];
+  bit   trk_off_held     [FLAT_BANKS];
+  int   trk_unhold_checked;
+  int   trk_off_dropped;
+
+  initial begin
+    trk_unhold_checked = 0;
+    trk_off_dropped    = 0;
+    for (int k = 0; k < EV_KINDS; k++) begin
+      trk_ev_n[k]       = 0;
+      trk_ev_pend[k]    = 0;
+      trk_ev_held[k]    = 0;
+      trk_ev_queue[k]   = 0;
+      trk_ev_partial[k] = 0;
+    end
+    for (int r = 0; r < RANKS; r++) begin
+      trk_state_q[r]     = S_DISABLED;
+      trk_cfg_q[r]       = cfg_reset();
+      trk_off_at[r]      = -100;
+      trk_off_allowed[r] = 1'b0;
+    end
+  end
+
+  function automatic int trk_n_pending(input int r);
+    int n;
+    n = 0;
+    for (int b = 0; b < BANKS; b++) if (trk_victims[r][b].size() != 0) n++;
+    return n;
+  endfunction
+
+  function automatic int trk_n_held(input int r);
+    int n;
+    n = 0;
+    for (int b = 0; b < BANKS; b++) if (trk_held[r][b] && (trk_victims[r][b].size() != 0)) n++;
+    return n;
+  endfunction
+
+  function automatic int trk_n_partial(input int r);
+    int n;
+    n = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      if ((trk_victims[r][b].size() != 0) && (trk_victims[r][b].size() < trk_vfull[r][b])) n++;
+    end
+    return n;
+  endfunction
+
+  // VRRs handshaken and not yet written into the table
+  function automatic int trk_n_queued(input int r);
+    return trk_queue[r].size() + int'(trk_ev_valid && (trk_ev_rank == r));
+  endfunction
+
+  function automatic void trk_note(input int r, input int kind);
+    trk_ev_n[kind]++;
+    if (trk_n_pending(r) > trk_n_held(r)) trk_ev_pend[kind]++;
+    if (trk_n_held(r) != 0) trk_ev_held[kind]++;
+    if (trk_n_queued(r) != 0) trk_ev_queue[kind]++;
+    if (trk_n_partial(r) != 0) trk_ev_partial[kind]++;
+  endfunction
+
+  // Events of this cycle, seen before the tables are stepped
+  task automatic trk_events();
+    for (int r = 0; r < RANKS; r++) begin
+      if (state[r] != trk_state_q[r]) begin
+        case (state[r])
+          S_SETTLING:     trk_note(r, EV_SETTLING);
+          S_SELF_REFRESH: trk_note(r, EV_SELF_REFRESH);
+          S_DISABLED:     trk_note(r, EV_DISABLED);
+          S_ACTIVE:       trk_note(r, EV_ACTIVE);
+          default:        ;
+        endcase
+      end
+      if ((active[r].trk_en == 0) && (trk_cfg_q[r].trk_en != 0)) begin
+        // Cycle L + 1: everything is dropped, and a VRR of the rank in the
+        // output register was loaded in cycle L and is still issued
+        trk_note(r, EV_TRK_OFF);
+        trk_off_at[r]      = cycle;
+        trk_off_allowed[r] = req_valid && (int'(req_cmd) == C_VRR) && (int'(req_rank) == r);
+        for (int b = 0; b < BANKS; b++) begin
+          trk_off_held[r*BANKS+b] = trk_hold_q[r*BANKS+b];
+          trk_off_dropped += trk_victims[r][b].size();
+        end
+      end else if (active[r].trk_en != 0) begin
+        if (active[r].trk_period != trk_cfg_q[r].trk_period) trk_note(r, EV_PERIOD);
+        if ((active[r].blast_radius != trk_cfg_q[r].blast_radius) ||
+            (active[r].row_max != trk_cfg_q[r].row_max))
+          trk_note(r, EV_RADIUS);
+      end
+
+      // Cycle L + 2: a bank held in L + 1 is no longer blocked by the tracker
+      if (trk_off_at[r] == cycle - 1) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (trk_off_held[r*BANKS+b] && blocked[r*BANKS+b] && !trk_cause(r * BANKS + b) &&
+              !crn_tb.u_chk.win_open(r * BANKS + b) && (raa[r*BANKS+b] < active[r].raa_mmt) &&
+              (state[r] == S_ACTIVE) && (last_state_chg[r] < cycle - 3) && !forced_now(r) &&
+              (last_forced[r] < cycle - 3)) begin
+            do_fail($sformatf("rank %0d bank %0d still blocked in the second cycle after TRK_EN cleared",
+                              r, b));
+          end
+          if (trk_off_held[r*BANKS+b]) trk_unhold_checked++;
+        end
+      end
+
+      // No VRR of a rank whose TRK_EN is 0, but the one loaded before
+      if ((active[r].trk_en == 0) && req_valid && (int'(req_cmd) == C_VRR) && (int'(req_rank) == r)) begin
+        if (!trk_off_allowed[r]) do_fail($sformatf("VRR presented to rank %0d with TRK_EN 0", r));
+        if (req_ready) trk_off_allowed[r] = 1'b0;
+      end
+      if (active[r].trk_en != 0) trk_off_allowed[r] = 1'b0;
+      trk_state_q[r] = state[r];
+      trk_cfg_q[r]   = active[r];
+    end
+  endtask
+
+  int trk_f;
+  int trk_b;
+
+  always @(posedge clk) begin : trk_step
+    if (TRACKER_EN) begin
+      if (!rst_n) begin
+        for (int r = 0; r < RANKS; r++) trk_clear(r);
+        trk_ev_valid = 1'b0;
+        for (int l = 0; l < LANES; l++) trk_lane_valid[l] = 1'b0;
+        for (int b = 0; b < FLAT_BANKS; b++) trk_hold_q[b] <= 1'b0;
+        for (int r = 0; r < RANKS; r++) begin
+          trk_state_q[r]     = S_DISABLED;
+          trk_cfg_q[r]       = cfg_reset();
+          trk_off_allowed[r] = 1'b0;
+        end
+      end else begin
+        trk_events();
+        for (int r = 0; r < RANKS; r++) trk_rank_step(r);
+
+        // The held banks of the previous cycle are blocked in this one
+        for (int f = 0; f < FLAT_BANKS; f++) begin
+          if (trk_hold_q[f] && !trk_inexact[f]) begin
+            trk_hold_checked++;
+            if (!blocked[f]) do_fail($sformatf("rank %0d bank %0d held but not blocked", f / BANKS,
+                                               f % BANKS));
+          end
+          trk_hold_q[f] <= trk_held[f/BANKS][f%BANKS] && (trk_victims[f/BANKS][f%BANKS].size() != 0);
+          if (trk_held[f/BANKS][f%BANKS]) trk_hold_last[f] <= cycle;
+        end
+
+        // A VRR at the port is the first victim left of its bank, and it is
+        // urgent only for a held bank or a settling rank
+        if (req_valid && (int'(req_cmd) == C_VRR)) begin
+          trk_b = 0;
+          for (int b = 0; b < BANKS; b++) if (req_banks[b]) trk_b = b;
+          trk_f = int'(req_rank) * BANKS + trk_b;
+          trk_resv_last[trk_f] <= cycle;
+          if ((active[req_rank].trk_en != 0) && !trk_inexact[trk_f]) begin
+            trk_req_checked++;
+            if ((trk_victims[req_rank][trk_b].size() == 0) ||
+                (trk_victims[req_rank][trk_b][0] != int'(req_row))) begin
+              do_fail($sformatf(
+                      "VRR rank %0d bank %0d row %0d presented, pending victims %p",
+                      req_rank,
+                      trk_b,
+                      req_row,
+                      trk_victims[req_rank][trk_b]
+                      ));
+            end
+          end
+          if (req_urgent && !trk_inexact[trk_f]) begin
+            trk_urgent_checked++;
+            if ((trk_hold_last[trk_f] < cycle - 3) && (last_settling[req_rank] < cycle - 3)) begin
+              do_fail($sformatf(
+                      "VRR rank %0d bank %0d urgent without a hold or settling", req_rank, trk_b));
+            end
+          end
+        end
+
+        trk_ev_valid = req_valid && req_ready && (int'(req_cmd) == C_VRR);
+        trk_ev_rank  = int'(req_rank);
+        trk_ev_bank  = 0;
+        for (int b = 0; b < BANKS; b++) if (req_banks[b]) trk_ev_bank = b;
+        trk_ev_row = int'(req_row);
+        for (int l = 0; l < LANES; l++) begin
+          trk_f = int'(act_rank[l]) * BANKS + int'(act_bank[l]);
+          if (act_valid[l] && ((cycle - last_act[trk_f] < ACT_SPACING) ||
+                               ((l == 1) && act_valid[0] && (act_rank[0] == act_rank[1]) &&
+                                (act_bank[0] == act_bank[1]))) && !trk_inexact[trk_f]) begin
+            trk_inexact[trk_f] = 1'b1;
+            trk_n_inexact++;
+          end
+          trk_lane_valid[l] = act_valid[l];
+          trk_lane_rank[l]  = int'(act_rank[l]);
+          trk_lane_bank[l]  = int'(act_bank[l]);
+          trk_lane_row[l]   = int'(act_row[l]);
+        end
+      end
+    end
+  end
+
 endmodule

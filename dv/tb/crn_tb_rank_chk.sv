@@ -50,6 +50,7 @@ module crn_tb_rank_chk
   bit                    hs_q;
   bit                    hs_urgent_ref_q;
   logic [FLAT_BANKS-1:0] soft_blocked_q;
+  logic [FLAT_BANKS-1:0] any_blocked_q;
   bit                    pb_check_q      [     RANKS];
 
   // ---------------------------------------------------------------------------
@@ -85,17 +86,20 @@ module crn_tb_rank_chk
   int    n_urgent_turn;
   int    max_soft_blocked;
   int    n_all_blocked;
+  int    n_all_blocked_trk;
   bit    check_closed;
 
   function automatic bit win_open(input int b);
     return cycle < win_end[b];
   endfunction
 
-  // An ACT attempt blocked by refresh: anything but an RFM or VRR window or the ceiling
+  // An ACT attempt blocked by refresh: anything but an RFM or VRR window, the
+  // ceiling or the tracker
   function automatic bit refresh_cause(input int b);
     if (!blocked[b]) return 1'b0;
     if (win_open(b) && !cmd_is_ref(win_kind[b])) return 1'b0;
     if (crn_tb.u_model.raa[b] >= crn_tb.u_model.active[b>>5].raa_mmt) return 1'b0;
+    if (crn_tb.u_model.trk_cause(b)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -137,12 +141,14 @@ module crn_tb_rank_chk
     n_urgent_turn     = 0;
     max_soft_blocked  = 0;
     n_all_blocked     = 0;
+    n_all_blocked_trk = 0;
     log_ptr           = 0;
     rst_d             = 1'b1;
     wait_q            = 1'b0;
     hs_q              = 1'b0;
     hs_urgent_ref_q   = 1'b0;
     soft_blocked_q    = '0;
+    any_blocked_q     = '0;
     clear_measure();
     for (int i = 0; i < LOG_DEPTH; i++) hs_log[i] = "";
     for (int b = 0; b < FLAT_BANKS; b++) begin
@@ -176,6 +182,7 @@ module crn_tb_rank_chk
   int                    w;
   logic [          31:0] expect_banks;
   logic [FLAT_BANKS-1:0] soft_now;
+  logic [FLAT_BANKS-1:0] any_now;
   bit                    t_ok;
   int                    t_set;
   int                    t_bank;
@@ -463,15 +470,25 @@ module crn_tb_rank_chk
     // from before a commit to per-bank mode is left out. One cycle late so that the
     // rank state is known on both sides of the sample
     // -------------------------------------------------------------------------
+    // The limit of 16 blocked banks (section 4.3) covers refresh only, so VRR
+    // windows and tracker blocks are left out of it. Under VRR overload the
+    // tracker can hold the other banks too (section 11.3), so a rank with
+    // every bank blocked only with the tracker's help is counted, not failed,
+    // and the read test checks that count.
     for (int b = 0; b < FLAT_BANKS; b++) begin
-      soft_now[b] = blocked[b] && (crn_tb.u_model.raa[b] < crn_tb.u_model.active[b>>5].raa_mmt) &&
+      any_now[b] = blocked[b] && (crn_tb.u_model.raa[b] < crn_tb.u_model.active[b>>5].raa_mmt) &&
           !(win_open(b) && ((win_kind[b] == C_REFAB) || (win_kind[b] == C_RFMAB)));
+      soft_now[b] = any_now[b] && !crn_tb.u_model.trk_cause(b) &&
+          !(win_open(b) && (win_kind[b] == C_VRR));
     end
     for (int k = 0; k < RANKS; k++) begin
       t_count = $countones(soft_blocked_q[k*BANKS+:BANKS]);
       if (pb_check_q[k] && (crn_tb.u_model.state[k] == S_ACTIVE) &&
           (crn_tb.u_model.last_state_chg[k] < cycle - 3)) begin
         if (t_count > max_soft_blocked) max_soft_blocked <= t_count;
+        if ((any_blocked_q[k*BANKS+:BANKS] == '1) && (soft_blocked_q[k*BANKS+:BANKS] != '1)) begin
+          n_all_blocked_trk <= n_all_blocked_trk + 1;
+        end
         if (soft_blocked_q[k*BANKS+:BANKS] == '1) begin
           n_all_blocked <= n_all_blocked + 1;
           do_fail($sformatf(
@@ -488,6 +505,7 @@ module crn_tb_rank_chk
           (crn_tb.u_model.last_state_chg[k] < cycle - 3);
     end
     soft_blocked_q <= soft_now;
+    any_blocked_q  <= any_now;
 
     // -------------------------------------------------------------------------
     // Refresh-busy measurement

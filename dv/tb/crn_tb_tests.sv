@@ -65,7 +65,13 @@ module crn_tb_tests
     reset_engine(8);
     do_program_cfg(c);
     wr(A_RANK_EN, {28'b0, ranks});
+    crn_tb.u_tests_trk.hot_begin(c);
   endtask
+
+  // Reset values, with the tracker on and hot rows in the tracker build
+  function automatic cfg_t test_cfg();
+    return crn_tb.u_tests_trk.hot_cfg(cfg_reset());
+  endfunction
 
   task automatic wait_active(input logic [3:0] ranks, input int timeout);
     int limit;
@@ -177,6 +183,7 @@ module crn_tb_tests
       if (ranks[r] && (crn_tb.u_model.state[r] != S_DISABLED)) do_check_credit(r);
     end
     print_summary();
+    crn_tb.u_tests_trk.hot_report();
     crn_tb.pass();
   endtask
 
@@ -255,7 +262,7 @@ module crn_tb_tests
   // ---------------------------------------------------------------------------
   task automatic t_deadline(input bit per_bank);
     int urgent;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     cfg.ref_per_bank = int'(per_bank);
     crn_tb.watchdog_limit = 420_000;
     rate_2x <= 4'(rnd(16));
@@ -281,7 +288,7 @@ module crn_tb_tests
   task automatic t_rate_switch();
     bit stop;
     int flips;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 450_000;
     sched_setup(TRAFFIC_RANDOM, 4'hF, 200, READY_RANDOM);
     crn_tb.u_sched.burst_permille  <= 2;
@@ -340,7 +347,7 @@ module crn_tb_tests
     int  span;
     real target;
     real busy;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     interval = interval_cycles(cfg, x2);
     windows = x2 ? 120 : 60;
     target = x2 ? 8.97 : 4.49;
@@ -377,7 +384,7 @@ module crn_tb_tests
     int  act0;
     int  hit0;
     real frac;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     cfg.ref_per_bank = 1;
     crn_tb.watchdog_limit = 300_000;
     // At 2x a REFsb window alone covers 63 of 1,872 cycles (3.4 %) of every
@@ -394,7 +401,10 @@ module crn_tb_tests
              crn_tb.u_sched.n_act - act0, crn_tb.u_sched.n_act_hit - hit0, frac);
     $display("ACT attempts %0d, blocked %0d, blocked by refresh %0d", crn_tb.u_sched.n_attempt,
              crn_tb.u_sched.n_attempt_blocked, crn_tb.u_sched.n_attempt_refresh);
+    $display("cycles with every bank of a per-bank rank blocked, tracker causes included: %0d",
+             crn_tb.u_chk.n_all_blocked_trk);
     if (crn_tb.u_sched.n_act - act0 < 10_000) crn_tb.fail("too little read traffic");
+    if (crn_tb.u_chk.n_all_blocked_trk != 0) crn_tb.fail("every bank of a rank blocked");
     if (frac > 2.0) crn_tb.fail($sformatf("%0.3f %% of ACT requests blocked by refresh", frac));
     finish(6'h0, 4'hF);
   endtask
@@ -411,7 +421,7 @@ module crn_tb_tests
     localparam int SPAN = 30_720_000;
     int last_end;
     int expect_slots;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     cfg.trefi = 'h0EA600;
     cfg.ref_per_bank = int'(per_bank);
     crn_tb.watchdog_limit = SPAN + 60_000;
@@ -473,7 +483,7 @@ module crn_tb_tests
     int offset    [RANKS];
     int urgent_ref[RANKS];
     int total;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 200_000;
     sched_setup(TRAFFIC_RANDOM, 4'hF, 200, READY_WITHHOLD);
     crn_tb.u_sched.urgent_mode <= URGENT_EXACT;
@@ -544,7 +554,7 @@ module crn_tb_tests
   endtask
 
   task automatic t_sr_full_credit();
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 220_000;
     sched_setup(TRAFFIC_RANDOM, 4'hF, 200, READY_WITHHOLD);
     crn_tb.u_sched.urgent_mode <= URGENT_EXACT;
@@ -607,7 +617,8 @@ module crn_tb_tests
       for (int b = 0; b < BANKS; b++) begin
         if (crn_tb.blocked[rank*BANKS+b] && !crn_tb.u_chk.win_open(
                 rank * BANKS + b
-            ) && (crn_tb.u_model.raa[rank*BANKS+b] < crn_tb.u_model.active[rank].raa_mmt)) begin
+            ) && (crn_tb.u_model.raa[rank*BANKS+b] < crn_tb.u_model.active[rank].raa_mmt) &&
+            !crn_tb.u_model.trk_cause(rank * BANKS + b)) begin
           crn_tb.fail($sformatf(
                       "rank %0d bank %0d still blocked at cycle %0d, window %0d", rank, b, t + w, w
                       ));
@@ -622,7 +633,7 @@ module crn_tb_tests
     bit          err;
     logic [31:0] d;
     int          limit;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 200_000;
     sched_setup(TRAFFIC_RANDOM, 4'b0011, 60, READY_COOP);
     start(cfg, 4'b0011);
@@ -742,7 +753,7 @@ module crn_tb_tests
   endtask
 
   task automatic t_reset_traffic();
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 260_000;
     sched_setup(TRAFFIC_RANDOM, 4'hF, 300, READY_RANDOM);
     crn_tb.u_sched.burst_permille  <= 2;
@@ -753,7 +764,7 @@ module crn_tb_tests
     for (int k = 0; k < 4; k++) begin
       cyc(20_000 + rnd(30_000));
       reset_with_probe(1 + rnd(20), rnd(RANKS));
-      cfg = cfg_reset();
+      cfg = test_cfg();
       cfg.ref_per_bank = rnd(2);
       rate_2x <= 4'(rnd(16));
       program_cfg(cfg);
@@ -769,7 +780,7 @@ module crn_tb_tests
   // ---------------------------------------------------------------------------
   task automatic t_dr2();
     int urgent_rfm;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     cfg.force_level = 1;
     cfg.raa_imt = 8;
     cfg.raa_mmt = 16;
@@ -798,7 +809,7 @@ module crn_tb_tests
   // ---------------------------------------------------------------------------
   task automatic t_dr3();
     int mark;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     cfg.ref_per_bank = 1;
     crn_tb.watchdog_limit = 200_000;
     sched_setup(TRAFFIC_RANDOM, 4'hF, 300, READY_WITHHOLD);
@@ -840,7 +851,7 @@ module crn_tb_tests
     int          turned;
     logic [31:0] d;
     int          limit;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 200_000;
     sched_setup(TRAFFIC_IDLE, 4'b0000, 0, READY_WITHHOLD);
     crn_tb.u_sched.urgent_mode <= URGENT_RANDOM;
@@ -853,7 +864,10 @@ module crn_tb_tests
     wait_sr_ack(4'b0001, 1'b1, 5000);
     if (crn_tb.u_chk.n_urgent_turn == turned) crn_tb.fail("waiting pull-in did not turn urgent");
 
-    // withheld class-1 RFM
+    // withheld class-1 RFM. In the tracker build a class-1 VRR could take
+    // the port first and wait there (the order within a class is free,
+    // section 6.5), so rank 1's hot rows rest in this phase.
+    crn_tb.u_tests_trk.hot_rank(1, 1'b0);
     wr(A_RANK_EN, 32'h3);
     wait_active(4'b0010, 2000);
     cyc(2000);
@@ -872,19 +886,25 @@ module crn_tb_tests
     wait_active(4'b0100, 2000);
     cyc(2000);
     wait_waiting(2, -1, 20_000);
-    turned = crn_tb.u_chk.n_urgent_turn;
+    // In the tracker build a waiting class-1 VRR or RFM can be replaced by a
+    // class-2 VRR of a held bank before the write lands (section 6.5), and
+    // then the urgent request is the one that waits
+    turned = crn_tb.u_chk.n_urgent_turn + (crn_tb.TRACKER_EN ? crn_tb.u_chk.n_replaced : 0);
     wr(A_RANK_EN, 32'h3);
     limit = now() + 5000;
     while (crn_tb.u_model.state[2] != S_DISABLED) begin
       if (now() > limit) crn_tb.fail("rank 2 not disabled");
       @(posedge clk);
     end
-    if (crn_tb.u_chk.n_urgent_turn == turned) crn_tb.fail("waiting request did not turn urgent");
+    if (crn_tb.u_chk.n_urgent_turn + (crn_tb.TRACKER_EN ? crn_tb.u_chk.n_replaced : 0) == turned) begin
+      crn_tb.fail("waiting request did not turn urgent");
+    end
     cyc(10);
     rd(A_RANK_STATUS + 12'(2 * RANK_STRIDE), d);
     if (d[14:12] != 3'(S_DISABLED)) crn_tb.fail($sformatf("RANK_STATUS_2 0x%08h", d));
 
     // leave self-refresh and run
+    crn_tb.u_tests_trk.hot_rank(1, 1'b1);
     sr_req <= 4'b0000;
     wait_sr_ack(4'b0011, 1'b0, 100);
     sched_setup(TRAFFIC_RANDOM, 4'b0011, 200, READY_COOP);
@@ -898,7 +918,7 @@ module crn_tb_tests
   task automatic t_dr5();
     int entries;
     int aborts;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 400_000;
     sched_setup(TRAFFIC_RANDOM, 4'hF, 200, READY_RANDOM);
     crn_tb.u_sched.burst_permille  <= 1;
@@ -942,7 +962,7 @@ module crn_tb_tests
     bit seen  [RANKS];
     bit first [RANKS];
     int limit;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 200_000;
     sched_setup(TRAFFIC_RANDOM, 4'hF, 300, READY_COOP);
     start(cfg, 4'hF);
@@ -976,7 +996,7 @@ module crn_tb_tests
   // dr8_four_rank_2x
   // ---------------------------------------------------------------------------
   task automatic t_dr8();
-    cfg = cfg_reset();
+    cfg = test_cfg();
     cfg.ref_per_bank = 1;
     crn_tb.watchdog_limit = 200_000;
     rate_2x <= 4'hF;
@@ -1008,7 +1028,7 @@ module crn_tb_tests
   // ---------------------------------------------------------------------------
   task automatic t_dr11();
     logic [3:0] ranks;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     cfg.ref_per_bank = 1;
     cfg.pullin_max = 1;
     crn_tb.watchdog_limit = 200_000;
@@ -1041,7 +1061,7 @@ module crn_tb_tests
     int t;
     int limit;
     bit replaced;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     cfg.rfm_all_bank = 1;
     crn_tb.watchdog_limit = 200_000;
     sched_setup(TRAFFIC_RANDOM, 4'b0001, 200, READY_COOP);
@@ -1080,7 +1100,7 @@ module crn_tb_tests
   // ---------------------------------------------------------------------------
   task automatic t_rv3();
     int limit;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 200_000;
     sched_setup(TRAFFIC_RANDOM, 4'b0011, 200, READY_COOP);
     start(cfg, 4'b0011);
@@ -1113,7 +1133,7 @@ module crn_tb_tests
   task automatic t_rv4();
     int limit;
     int urgent0;
-    cfg = cfg_reset();
+    cfg = test_cfg();
     crn_tb.watchdog_limit = 200_000;
     sched_setup(TRAFFIC_IDLE, 4'b0001, 0, READY_COOP);
     crn_tb.u_sched.urgent_mode <= URGENT_EXACT;
@@ -1183,6 +1203,11 @@ module crn_tb_tests
       "vrr_overhead":             crn_tb.u_tests_trk.t_vrr_overhead();
       "dr1_vrr_ceiling":          crn_tb.u_tests_trk.t_dr1();
       "dr10_spacing_error":       crn_tb.u_tests_trk.t_dr10();
+      "trk_sr":                   crn_tb.u_tests_trk.t_trk_sr();
+      "trk_disable":              crn_tb.u_tests_trk.t_trk_disable();
+      "trk_en_off":               crn_tb.u_tests_trk.t_trk_en_off();
+      "trk_period":               crn_tb.u_tests_trk.t_trk_period();
+      "trk_radius":               crn_tb.u_tests_trk.t_trk_radius();
       default:                    crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
     endcase
   end

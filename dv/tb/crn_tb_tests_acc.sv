@@ -279,7 +279,7 @@ module crn_tb_tests_acc
       end
 
       // A bank blocked below the ceiling needs another cause: a window, the
-      // drain of a forced refresh, or the rank state. Without one, the
+      // drain of a forced refresh, the rank state or the tracker. Without one, the
       // engine's count is above the model's.
       if (cause_en) begin
         for (int r = 0; r < RANKS; r++) begin
@@ -292,7 +292,7 @@ module crn_tb_tests_acc
           k_rank = f / BANKS;
           if (k_quiet_rank[k_rank] && crn_tb.blocked[f] && !crn_tb.u_chk.win_open(
                   f
-              ) && !((dm_state == 2) && (f == dm_bank))) begin
+              ) && !((dm_state == 2) && (f == dm_bank)) && !crn_tb.u_model.trk_cause(f)) begin
             n_cause_checks <= n_cause_checks + 1;
             if (raa_of(f) < mmt_of(k_rank)) begin
               crn_tb.fail($sformatf(
@@ -385,7 +385,7 @@ module crn_tb_tests_acc
     int attempt0;
     int rfm0;
     int urgent0;
-    cfg = cfg_reset();
+    cfg = crn_tb.u_tests.test_cfg();
     cfg.rfm_all_bank = int'(rfm_ab);
     cfg.ref_per_bank = int'(per_bank);
     // two lanes over 128 banks give each bank one ACT per 64 cycles, fewer
@@ -470,7 +470,7 @@ module crn_tb_tests_acc
     int rfm0;
     int co0;
     int limit;
-    cfg = cfg_reset();
+    cfg = crn_tb.u_tests.test_cfg();
     cfg.rfm_all_bank = int'(rfm_ab);
     cfg.rfm_dec = rfm_dec;
     cfg.ref_dec = 0;
@@ -610,7 +610,7 @@ module crn_tb_tests_acc
     int f;
     int cmd;
     int cand  [$];
-    cfg = cfg_reset();
+    cfg = crn_tb.u_tests.test_cfg();
     cfg.ref_per_bank = int'(per_bank);
     cfg.raa_imt = imt;
     cfg.raa_mmt = 40;
@@ -799,7 +799,7 @@ module crn_tb_tests_acc
     int count0;
     int limit;
     crn_tb.watchdog_limit = 200_000;
-    cfg = cfg_reset();
+    cfg = crn_tb.u_tests.test_cfg();
     cfg.raa_imt = 20;
     cfg.raa_mmt = 48;
     cfg.rfm_dec = 48;
@@ -913,7 +913,7 @@ module crn_tb_tests_acc
     int          served;
     logic [31:0] d;
     crn_tb.watchdog_limit = 260_000;
-    cfg = cfg_reset();
+    cfg = crn_tb.u_tests.test_cfg();
     sched_mode(TRAFFIC_HAMMER, 4'b0011, 150, READY_WITHHOLD, URGENT_RANDOM);
     crn_tb.u_sched.hammer_left     <= 0;
     crn_tb.u_sched.burst_permille  <= 0;
@@ -1015,7 +1015,7 @@ module crn_tb_tests_acc
   task automatic t_counters();
     crn_tb.watchdog_limit = 300_000;
     for (int p = 0; p < 2; p++) begin
-      cfg = cfg_reset();
+      cfg = crn_tb.u_tests.test_cfg();
       cfg.ref_per_bank = p;
       cfg.rfm_all_bank = (p == 0) ? rnd(2) : 0;
       cfg.raa_imt = 12;
@@ -1057,7 +1057,7 @@ module crn_tb_tests_acc
     int          limit;
     logic [31:0] d;
     crn_tb.watchdog_limit = 200_000;
-    cfg = cfg_reset();
+    cfg = crn_tb.u_tests.test_cfg();
     sched_mode(TRAFFIC_RANDOM, 4'b0011, 200, READY_WITHHOLD, URGENT_RANDOM);
     start(cfg, 4'b0011);
     for (int k = 0; k < 3; k++) begin

@@ -62,6 +62,18 @@ module crn_tb_tests_trk
   int                     max_n;
   int                     n_violations;
   string                  first_violation;
+  int                     n_dev_restarts;
+  bit                     dev_reset_seen;
+
+  // Per rank: R and ROW_MAX in force, the largest T and R since the table's
+  // last reset, the bound's constant part, and activations since the reset
+  int                     dev_r_radius       [     RANKS];
+  int                     dev_r_row_max      [     RANKS];
+  int                     dev_r_tmax         [     RANKS];
+  int                     dev_r_rmax         [     RANKS];
+  real                    dev_r_base         [     RANKS];
+  int                     dev_r_acts         [     RANKS];
+  int                     n_dev_new_pairs;
 
   // ---------------------------------------------------------------------------
   // Row patterns and busy-time measurement
@@ -130,6 +142,10 @@ module crn_tb_tests_trk
     return int'($ceil(dev_base + real'(n) / 16.0));
   endfunction
 
+  function automatic int bound_rank(input int r, input int n);
+    return int'($ceil(dev_r_base[r] + real'(n) / 16.0));
+  endfunction
+
   function automatic real base_of(input cfg_t c);
     real te;
     te = real'(c.trk_period + 2 * c.blast_radius);
@@ -144,6 +160,10 @@ module crn_tb_tests_trk
     dev_radius       = c.blast_radius;
     dev_row_max      = c.row_max;
     dev_base         = base_of(c);
+    for (int r = 0; r < RANKS; r++) begin
+      dev_r_acts[r] = 0;
+      dev_follow(r, c, 1'b1);
+    end
     n_lane_acts      = 0;
     n_vrr_acts       = 0;
     n_normal_refs    = 0;
@@ -155,6 +175,8 @@ module crn_tb_tests_trk
     max_n            = 0;
     n_violations     = 0;
     first_violation  = "";
+    n_dev_restarts   = 0;
+    n_dev_new_pairs  = 0;
     for (int r = 0; r < RANKS; r++) n_vrr_hs[r] = 0;
     // The device's own refresh counter starts anywhere
     for (int b = 0; b < FLAT_BANKS; b++) begin
@@ -163,14 +185,92 @@ module crn_tb_tests_trk
     end
   endtask
 
+  // Forget the counts of the given ranks, keep the statistics
+  function automatic void dev_restart(input logic [3:0] ranks);
+    int     keys [$];
+    longint lkeys[$];
+    foreach (act_cnt[k]) if (ranks[2'(k>>23)]) keys.push_back(k);
+    foreach (keys[i]) act_cnt.delete(keys[i]);
+    keys.delete();
+    foreach (group_nbase[k]) if (ranks[2'(k>>18)]) keys.push_back(k);
+    foreach (keys[i]) group_nbase.delete(keys[i]);
+    foreach (snap_any[k]) if (ranks[2'(k>>27)]) lkeys.push_back(k);
+    foreach (lkeys[i]) snap_any.delete(lkeys[i]);
+    lkeys.delete();
+    foreach (snap_norm[k]) if (ranks[2'(k>>27)]) lkeys.push_back(k);
+    foreach (lkeys[i]) snap_norm.delete(lkeys[i]);
+    for (int b = 0; b < FLAT_BANKS; b++) if (ranks[b/BANKS]) bank_acts[b] = 0;
+    for (int r = 0; r < RANKS; r++) if (ranks[r]) dev_r_acts[r] = 0;
+    n_dev_restarts++;
+  endfunction
+
+  // The bound across commits (section 11.7): B with the largest T and R in
+  // force since the table's last reset, a pair that a raised R or ROW_MAX
+  // adds counted from the first cycle of the new set, a removed pair no
+  // longer checked
+  function automatic void dev_follow(input int r, input cfg_t a, input bit fresh);
+    int     x;
+    int     v;
+    int     fb;
+    cfg_t   m;
+    if (fresh || (dev_r_acts[r] == 0)) begin
+      dev_r_tmax[r] = a.trk_period;
+      dev_r_rmax[r] = a.blast_radius;
+    end else begin
+      if ((a.blast_radius > dev_r_radius[r]) || (a.row_max > dev_r_row_max[r])) begin
+        foreach (act_cnt[k]) begin
+          if ((k >> 23) == r) begin
+            fb = k >> 18;
+            x  = k & ((1 << 18) - 1);
+            for (int d = -a.blast_radius; d <= a.blast_radius; d++) begin
+              v = x + d;
+              if ((d != 0) && (v >= 0) && (v <= a.row_max) &&
+                  ((d > dev_r_radius[r]) || (-d > dev_r_radius[r]) || (v > dev_r_row_max[r]))) begin
+                snap_any[pair_key(row_key(fb, v), -d)]  = act_cnt[k];
+                snap_norm[pair_key(row_key(fb, v), -d)] = act_cnt[k];
+              end
+            end
+          end
+        end
+        n_dev_new_pairs++;
+      end
+      if (a.trk_period > dev_r_tmax[r]) dev_r_tmax[r] = a.trk_period;
+      if (a.blast_radius > dev_r_rmax[r]) dev_r_rmax[r] = a.blast_radius;
+    end
+    dev_r_radius[r]   = a.blast_radius;
+    dev_r_row_max[r]  = a.row_max;
+    m                 = a;
+    m.trk_period      = dev_r_tmax[r];
+    m.blast_radius    = dev_r_rmax[r];
+    dev_r_base[r]     = base_of(m);
+  endfunction
+
+  // Once per cycle: restart a rank's counts while its TRK_EN is 0 (a table
+  // emptied by TRK_EN counts as reset), and follow its active set
+  function automatic void dev_cfg_step();
+    cfg_t a;
+    for (int r = 0; r < RANKS; r++) begin
+      a = crn_tb.u_model.active[r];
+      if (a.trk_en == 0) begin
+        if (dev_r_acts[r] != 0) dev_restart(4'(1 << r));
+        dev_follow(r, a, 1'b1);
+      end else if ((a.blast_radius != dev_r_radius[r]) || (a.row_max != dev_r_row_max[r]) ||
+                   (a.trk_period > dev_r_tmax[r]) || (dev_r_acts[r] == 0)) begin
+        dev_follow(r, a, 1'b0);
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Device model: refresh and activation
   // ---------------------------------------------------------------------------
   function automatic void take_snapshot(input int fb, input int v, input bit normal);
     int x;
-    for (int d = -dev_radius; d <= dev_radius; d++) begin
+    int r;
+    r = fb / BANKS;
+    for (int d = -dev_r_radius[r]; d <= dev_r_radius[r]; d++) begin
       x = v + d;
-      if ((d != 0) && (x >= 0) && (x <= dev_row_max) && act_cnt.exists(row_key(fb, x))) begin
+      if ((d != 0) && (x >= 0) && (x <= dev_r_row_max[r]) && act_cnt.exists(row_key(fb, x))) begin
         snap_any[pair_key(row_key(fb, v), d)] = act_cnt[row_key(fb, x)];
         if (normal) snap_norm[pair_key(row_key(fb, v), d)] = act_cnt[row_key(fb, x)];
       end
@@ -181,7 +281,7 @@ module crn_tb_tests_trk
     int g;
     g = ref_ptr[fb];
     for (int i = 0; i < ROWS_PER_REF; i++) begin
-      if (g * ROWS_PER_REF + i <= dev_row_max) take_snapshot(fb, g * ROWS_PER_REF + i, 1'b1);
+      if (g * ROWS_PER_REF + i <= dev_r_row_max[fb/BANKS]) take_snapshot(fb, g * ROWS_PER_REF + i, 1'b1);
     end
     group_nbase[fb*REF_GROUPS+g] = bank_acts[fb];
     ref_ptr[fb] = (g + 1) % REF_GROUPS;
@@ -196,12 +296,15 @@ module crn_tb_tests_trk
     int    n;
     int    b;
     longint pk;
+    int    r;
+    r = fb / BANKS;
     key = row_key(fb, x);
     act_cnt[key] = count_of(key) + 1;
     bank_acts[fb]++;
-    for (int d = -dev_radius; d <= dev_radius; d++) begin
+    dev_r_acts[r]++;
+    for (int d = -dev_r_radius[r]; d <= dev_r_radius[r]; d++) begin
       v = x + d;
-      if ((d != 0) && (v >= 0) && (v <= dev_row_max)) begin
+      if ((d != 0) && (v >= 0) && (v <= dev_r_row_max[r])) begin
         // x sits at offset -d from its victim v
         pk    = pair_key(row_key(fb, v), -d);
         pair  = act_cnt[key] - (snap_any.exists(pk) ? snap_any[pk] : 0);
@@ -210,7 +313,7 @@ module crn_tb_tests_trk
         if (group_nbase.exists(fb * REF_GROUPS + v / ROWS_PER_REF)) begin
           n = n - group_nbase[fb*REF_GROUPS+v/ROWS_PER_REF];
         end
-        b = bound_of(n);
+        b = bound_rank(r, n);
         if (n > max_n) max_n = n;
         if (pair > max_pair) max_pair = pair;
         if (pair - b > max_pair_margin) begin
@@ -356,13 +459,13 @@ module crn_tb_tests_trk
     // has been idle for tRC, but stops ACTs only to the VRR's own bank. The
     // other hot banks of that set are therefore paused while a VRR waits.
     vrr_set = -1;
-    if (crn_tb.req_valid && (int'(crn_tb.req_cmd) == C_VRR)) begin
+    if (crn_tb.req_valid && (int'(crn_tb.req_cmd) == C_VRR) && !hot_auto) begin
       for (int b = 0; b < BANKS; b++) begin
         if (crn_tb.req_banks[b]) vrr_set = int'(crn_tb.req_rank) * SETS + b % SETS;
       end
     end
     for (int b = 0; b < FLAT_BANKS; b++) begin
-      if (pattern[b] != P_NONE) begin
+      if ((pattern[b] != P_NONE) && hot_rank_on[b/BANKS]) begin
         if ((b / BANKS) * SETS + b % SETS == vrr_set) crn_tb.u_sched.queue[b] = 0;
         else crn_tb.u_sched.queue[b] = HOT_QUEUE;
       end
@@ -396,6 +499,12 @@ module crn_tb_tests_trk
     sp_fire         = 1'b0;
     sp_state        = 0;
     spacing_sva_off = 1'b0;
+    dev_reset_seen  = 1'b0;
+    hot_auto        = TRACKER_EN && !$test$plusargs("TRK_OFF");
+    hot_started     = 1'b0;
+    hot_period      = 0;
+    hot_radius      = 0;
+    for (int r = 0; r < RANKS; r++) hot_rank_on[r] = 1'b1;
     for (int b = 0; b < FLAT_BANKS; b++) begin
       pattern[b]  = P_NONE;
       vrr_end[b]  = 0;
@@ -405,7 +514,12 @@ module crn_tb_tests_trk
   end
 
   always @(posedge clk) begin : step
+    // The tables are empty after a reset of the engine, so the device model
+    // counts again from there (section 11.7 counts N from the table's reset)
+    if (dev_on && !crn_tb.rst_n && !dev_reset_seen) dev_restart(4'hF);
+    dev_reset_seen = !crn_tb.rst_n;
     if (dev_on && crn_tb.rst_n) begin
+      dev_cfg_step();
 
       // Command handshake
       if (crn_tb.req_valid && crn_tb.req_ready) begin
@@ -564,10 +678,106 @@ module crn_tb_tests_trk
   end
 
   // ---------------------------------------------------------------------------
+  // Hot-row traffic in the other tests (tracker build)
+  // ---------------------------------------------------------------------------
+  // In the tracker build every test outside this file runs with TRK_EN set and
+  // three hot banks per rank, so that VRRs compete with refresh and RFM for
+  // the port. The test's own traffic setting decides when a rank has traffic,
+  // and the device model checks the bound of section 11.7 throughout.
+  // +TRK_OFF runs such a test with the tracker off.
+  localparam int HOT_PER_RANK = 3;
+
+  bit   hot_auto;
+  bit   hot_started;
+  bit   hot_rank_on[RANKS];
+  int   hot_period;
+  int   hot_radius;
+  int   hot_banks  [$];
+
+  // Tracker fields of a test's configuration: the reset values. A shorter
+  // period or a wider radius raises the VRR demand above what the scheduler
+  // model serves under withholding, and then every bank of a rank ends up
+  // held (section 11.3), which these tests do not set out to measure.
+  function automatic cfg_t hot_cfg(input cfg_t c);
+    int seed;
+    if (!hot_auto) return c;
+    if (hot_period == 0) begin
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      rng        = rng_seed(seed, 7);
+      hot_period = cfg_reset().trk_period;
+      hot_radius = cfg_reset().blast_radius;
+    end
+    c.trk_en       = 1;
+    c.trk_period   = hot_period;
+    c.blast_radius = hot_radius;
+    return c;
+  endfunction
+
+  // Called once the test's first start has programmed and enabled the ranks
+  task automatic hot_begin(input cfg_t c);
+    int kinds[7] = '{P_MIX, P_DOUBLE, P_TIES, P_MIN, P_FLOOD, P_EDGE, P_SINGLE};
+    int fb;
+    if (!hot_auto || hot_started) return;
+    if (c.trk_en == 0) crn_tb.fail("hot-row traffic needs TRK_EN in the test's configuration");
+    hot_started = 1'b1;
+    dev_clear(c);
+    clear_patterns();
+    hot_banks.delete();
+    for (int r = 0; r < RANKS; r++) begin
+      for (int k = 0; k < HOT_PER_RANK; k++) begin
+        do fb = r * BANKS + rnd(BANKS); while (pattern[fb] != P_NONE);
+        set_pattern(fb, kinds[rnd(7)]);
+        hot_banks.push_back(fb);
+      end
+    end
+    $display("hot rows: T %0d R %0d, banks %p", c.trk_period, c.blast_radius, hot_banks);
+    dev_on    = 1'b1;
+    dev_check = 1'b1;
+    pat_on    = 1'b1;
+  endtask
+
+  // Traffic of a rank's hot banks off or on again
+  function automatic void hot_rank(input int r, input bit on);
+    hot_rank_on[r] = on;
+  endfunction
+
+  task automatic hot_report();
+    int te;
+    int limit;
+    if (!hot_started) return;
+    te    = hot_period + 2 * hot_radius;
+    limit = int'($floor(real'(te) * (H15 + 1.0)));
+    $display(
+        "tracker model: %0d mitigations, %0d holds, %0d VRRs issued and checked, %0d VRR request cycles checked, %0d urgent, %0d VRR activations entered, %0d cancelled, %0d hold-block checks, largest queue %0d, spread %0d (limit %0d), %0d victims pending",
+        crn_tb.u_model.trk_mitigations, crn_tb.u_model.trk_holds,
+        crn_tb.u_model.trk_vrr_checked, crn_tb.u_model.trk_req_checked,
+        crn_tb.u_model.trk_urgent_checked, crn_tb.u_model.trk_vrr_entered,
+        crn_tb.u_model.trk_cancels, crn_tb.u_model.trk_hold_checked,
+        crn_tb.u_model.trk_max_queue, crn_tb.u_model.trk_spread_max, limit,
+        crn_tb.u_model.trk_pending());
+    $display("hot rows: %0d pattern ACTs, device model restarted %0d times", n_pat_acts,
+             n_dev_restarts);
+    report_device(cfg_from_hot());
+    if (crn_tb.u_model.trk_vrr_checked == 0) crn_tb.fail("hot-row traffic: no VRR was issued");
+    if (crn_tb.u_model.trk_spread_max > limit) crn_tb.fail("tracker model spread above the bound");
+    if (n_violations != 0) crn_tb.fail({"device model: ", first_violation});
+  endtask
+
+  function automatic cfg_t cfg_from_hot();
+    cfg_t c;
+    c              = cfg_reset();
+    c.trk_en       = 1;
+    c.trk_period   = hot_period;
+    c.blast_radius = hot_radius;
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Common start and report
   // ---------------------------------------------------------------------------
   task automatic setup(input cfg_t c, input int watchdog);
     int seed;
+    hot_auto = 1'b0;
     if (!crn_tb.TRACKER_EN) crn_tb.fail("test needs the tracker build");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     rng                   = rng_seed(seed, 7);
@@ -598,6 +808,8 @@ module crn_tb_tests_trk
     $display(
         "device model: with victim refresh ignored the largest count is %0d, %0d over its threshold",
         max_plain, max_plain_margin);
+    $display("tracker model: %0d VRRs checked, %0d banks unchecked after a spacing error",
+             crn_tb.u_model.trk_vrr_checked, crn_tb.u_model.trk_n_inexact);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -836,5 +1048,260 @@ module crn_tb_tests_trk
     report_device(cfg);
     crn_tb.u_tests.finish(6'h0, 4'b0010);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Rank state and configuration changes (section 11.8)
+  // ---------------------------------------------------------------------------
+  // Ranks 0 and 1 carry hot banks and random traffic, and the scheduler
+  // model withholds class-1 requests in bursts, so mitigations wait at the
+  // port, banks are held and VRRs sit in the queue when an event comes. The
+  // reference model predicts every VRR row across the events, a drain at the
+  // end shows that no kept mitigation was lost, and the device model checks
+  // the bound of section 11.7 throughout.
+  localparam logic [3:0] MC_RANKS = 4'b0011;
+
+  task automatic mc_start(input cfg_t c, input int watchdog);
+    int hot[$];
+    int kinds[4] = '{P_SINGLE, P_DOUBLE, P_MIX, P_EDGE};
+    setup(c, watchdog);
+    clear_patterns();
+    hot = '{1, 6, 11, 16, 22, 27, 32 + 2, 32 + 9, 32 + 15, 32 + 20, 32 + 28};
+    for (int i = 0; i < hot.size(); i++) set_pattern(hot[i], kinds[i%4]);
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, MC_RANKS, 400, READY_RANDOM);
+    crn_tb.u_sched.burst_permille  <= 2;
+    crn_tb.u_sched.burst_max       <= 3000;
+    crn_tb.u_sched.accept_permille <= 100;
+    crn_tb.u_sched.urgent_mode     <= URGENT_RANDOM;
+    crn_tb.u_tests.start(c, MC_RANKS);
+    crn_tb.u_tests.wait_active(MC_RANKS, 2000);
+    pat_on    = 1'b1;
+    dev_check = 1'b1;
+  endtask
+
+  // Wait until a rank has a held bank and another pending mitigation (or, if
+  // that takes too long, any pending one), then give a VRR in the queue or a
+  // part-issued mitigation a short chance to appear
+  task automatic mc_wait(input int r, input bit partial, input int timeout);
+    int limit;
+    limit = now() + timeout;
+    while (!((crn_tb.u_model.trk_n_held(r) != 0) &&
+             (crn_tb.u_model.trk_n_pending(r) > crn_tb.u_model.trk_n_held(r)))) begin
+      if ((now() > limit) && (crn_tb.u_model.trk_n_pending(r) != 0)) break;
+      if (now() > limit + 20_000) crn_tb.fail($sformatf("rank %0d never had a pending mitigation", r));
+      @(posedge clk);
+    end
+    limit = now() + 300;
+    while ((now() < limit) && (crn_tb.u_model.trk_n_pending(r) != 0) &&
+           ((partial && (crn_tb.u_model.trk_n_partial(r) == 0)) ||
+            (!partial && (crn_tb.u_model.trk_n_queued(r) == 0)))) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Traffic stops and the scheduler accepts everything: every mitigation the
+  // model still holds must be issued
+  task automatic mc_drain(input logic [3:0] ranks, input int timeout);
+    int          limit;
+    bit          done;
+    logic [31:0] d;
+    pat_on = 1'b0;
+    crn_tb.u_tests.sched_setup(TRAFFIC_IDLE, 4'h0, 0, READY_COOP);
+    limit = now() + timeout;
+    forever begin
+      done = 1'b1;
+      for (int r = 0; r < RANKS; r++) begin
+        if (ranks[r] && ((crn_tb.u_model.trk_n_pending(r) != 0) ||
+                         (crn_tb.u_model.trk_n_queued(r) != 0) ||
+                         (crn_tb.u_model.trk_flight[r].size() != 0)))
+          done = 1'b0;
+      end
+      if (done) break;
+      if (now() > limit) begin
+        for (int r = 0; r < RANKS; r++) begin
+          for (int b = 0; b < BANKS; b++) begin
+            if (ranks[r] && (crn_tb.u_model.trk_victims[r][b].size() != 0)) begin
+              $display("rank %0d bank %0d: victims %p of aggressor %0d never issued", r, b,
+                       crn_tb.u_model.trk_victims[r][b], crn_tb.u_model.trk_aggressor[r][b]);
+            end
+          end
+        end
+        crn_tb.fail("mitigations left pending after the drain");
+      end
+      @(posedge clk);
+    end
+    cyc(40);
+    for (int r = 0; r < RANKS; r++) begin
+      if (ranks[r]) crn_tb.u_tests.rd(A_VRR_COUNT + 12'(r * RANK_STRIDE), d);
+    end
+    $display("drained at cycle %0d, VRR handshakes per rank %0d %0d %0d %0d", now(), n_vrr_hs[0],
+             n_vrr_hs[1], n_vrr_hs[2], n_vrr_hs[3]);
+  endtask
+
+  function automatic string ev_name(input int kind);
+    case (kind)
+      crn_tb.u_model.EV_SETTLING:     return "ACTIVE to SETTLING";
+      crn_tb.u_model.EV_SELF_REFRESH: return "SETTLING to SELF_REFRESH";
+      crn_tb.u_model.EV_DISABLED:     return "to DISABLED";
+      crn_tb.u_model.EV_ACTIVE:       return "to ACTIVE";
+      crn_tb.u_model.EV_TRK_OFF:      return "TRK_EN cleared";
+      crn_tb.u_model.EV_PERIOD:       return "TRK_PERIOD changed";
+      default:                        return "BLAST_RADIUS or ROW_MAX changed";
+    endcase
+  endfunction
+
+  // Events of one kind and the state they met; need_partial asks for a
+  // part-issued mitigation at one event at least
+  task automatic mc_report(input int kind, input int need, input bit need_partial);
+    $display(
+        "event %s: %0d, with a pending mitigation %0d, with a held bank %0d, with a VRR queued %0d, with a part-issued mitigation %0d",
+        ev_name(kind), crn_tb.u_model.trk_ev_n[kind], crn_tb.u_model.trk_ev_pend[kind],
+        crn_tb.u_model.trk_ev_held[kind], crn_tb.u_model.trk_ev_queue[kind],
+        crn_tb.u_model.trk_ev_partial[kind]);
+    if (crn_tb.u_model.trk_ev_n[kind] < need) crn_tb.fail({"too few events: ", ev_name(kind)});
+    if (crn_tb.u_model.trk_ev_pend[kind] == 0) crn_tb.fail({"no pending mitigation at ", ev_name(kind)});
+    if (crn_tb.u_model.trk_ev_held[kind] == 0) crn_tb.fail({"no held bank at ", ev_name(kind)});
+    if (need_partial && (crn_tb.u_model.trk_ev_partial[kind] == 0)) begin
+      crn_tb.fail({"no part-issued mitigation at ", ev_name(kind)});
+    end
+  endtask
+
+  task automatic mc_end(input cfg_t c);
+    $display(
+        "tracker model: %0d mitigations, %0d holds, %0d VRRs issued and checked, %0d VRR request cycles checked, %0d hold-block checks, %0d victims dropped by TRK_EN, %0d unblock checks",
+        crn_tb.u_model.trk_mitigations, crn_tb.u_model.trk_holds, crn_tb.u_model.trk_vrr_checked,
+        crn_tb.u_model.trk_req_checked, crn_tb.u_model.trk_hold_checked,
+        crn_tb.u_model.trk_off_dropped, crn_tb.u_model.trk_unhold_checked);
+    $display("device model: restarted %0d times, new row pairs added %0d times", n_dev_restarts,
+             n_dev_new_pairs);
+    report_device(c);
+    crn_tb.u_tests.finish(6'h0, MC_RANKS);
+  endtask
+
+  function automatic cfg_t mc_cfg();
+    cfg_t c;
+    c              = cfg_reset();
+    c.trk_en       = 1;
+    c.trk_period   = 32;
+    c.blast_radius = 3;
+    return c;
+  endfunction
+
+  // trk_sr: self-refresh entry, aborted entry and exit
+  task automatic t_trk_sr();
+    int r;
+    cfg = mc_cfg();
+    mc_start(cfg, 320_000);
+    for (int k = 0; k < 10; k++) begin
+      r = k % 2;
+      cyc(2000 + rnd(3000));
+      mc_wait(r, 1'b0, 20_000);
+      crn_tb.u_tests.sr_req[r] <= 1'b1;
+      case (rnd(3))
+        0: cyc(1 + rnd(20));
+        1: begin
+          crn_tb.u_tests.wait_sr_ack(4'(1 << r), 1'b1, 20_000);
+          cyc(500 + rnd(2500));
+        end
+        default: cyc(1 + rnd(600));
+      endcase
+      crn_tb.u_tests.sr_req[r] <= 1'b0;
+      crn_tb.u_tests.wait_sr_ack(4'(1 << r), 1'b0, 100);
+      crn_tb.u_tests.wait_active(4'(1 << r), 100);
+    end
+    cyc(3000);
+    mc_drain(MC_RANKS, 30_000);
+    mc_report(crn_tb.u_model.EV_SETTLING, 5, 1'b0);
+    mc_report(crn_tb.u_model.EV_SELF_REFRESH, 2, 1'b0);
+    mc_end(cfg);
+  endtask
+
+  // trk_disable: RANK_EN cleared (SETTLING, DISABLED) and set again
+  // (OPENING, conservative start)
+  task automatic t_trk_disable();
+    int r;
+    int limit;
+    cfg = mc_cfg();
+    mc_start(cfg, 300_000);
+    for (int k = 0; k < 6; k++) begin
+      r = (k + 1) % 2;
+      cyc(2000 + rnd(3000));
+      mc_wait(r, 1'b0, 20_000);
+      crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS & ~4'(1 << r)});
+      limit = now() + 10_000;
+      while (crn_tb.u_model.state[r] != S_DISABLED) begin
+        if (now() > limit) crn_tb.fail($sformatf("rank %0d not disabled", r));
+        @(posedge clk);
+      end
+      cyc(100 + rnd(3000));
+      crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS});
+      crn_tb.u_tests.wait_active(4'(1 << r), 2000);
+    end
+    cyc(3000);
+    mc_drain(MC_RANKS, 30_000);
+    mc_report(crn_tb.u_model.EV_DISABLED, 6, 1'b0);
+    mc_end(cfg);
+  endtask
+
+  // trk_en_off: TRK_EN cleared by a commit and set again
+  task automatic t_trk_en_off();
+    cfg = mc_cfg();
+    mc_start(cfg, 300_000);
+    for (int k = 0; k < 5; k++) begin
+      cyc(3000 + rnd(3000));
+      mc_wait(rnd(2), 1'b0, 20_000);
+      cfg.trk_en = 0;
+      crn_tb.u_tests.wr(A_MODE, cfg_word(cfg, A_MODE));
+      crn_tb.u_tests.commit_and_wait(50_000);
+      cyc(1000 + rnd(3000));
+      cfg.trk_en = 1;
+      crn_tb.u_tests.wr(A_MODE, cfg_word(cfg, A_MODE));
+      crn_tb.u_tests.commit_and_wait(50_000);
+    end
+    cyc(3000);
+    mc_drain(MC_RANKS, 30_000);
+    mc_report(crn_tb.u_model.EV_TRK_OFF, 8, 1'b0);
+    if (crn_tb.u_model.trk_unhold_checked == 0) crn_tb.fail("no held bank when TRK_EN was cleared");
+    mc_end(cfg);
+  endtask
+
+  // trk_period: commits that raise and lower TRK_PERIOD, held banks at the load
+  task automatic t_trk_period();
+    int periods[6] = '{48, 16, 100, 24, 16, 64};
+    cfg = mc_cfg();
+    mc_start(cfg, 320_000);
+    for (int k = 0; k < 6; k++) begin
+      cyc(3000 + rnd(3000));
+      mc_wait(rnd(2), 1'b0, 20_000);
+      cfg.trk_period = periods[k];
+      crn_tb.u_tests.wr(A_TRK_CFG, cfg_word(cfg, A_TRK_CFG));
+      crn_tb.u_tests.commit_and_wait(50_000);
+      $display("TRK_PERIOD %0d from cycle %0d", cfg.trk_period, now());
+    end
+    cyc(3000);
+    mc_drain(MC_RANKS, 30_000);
+    mc_report(crn_tb.u_model.EV_PERIOD, 12, 1'b0);
+    mc_end(cfg);
+  endtask
+
+  // trk_radius: commits that raise and lower BLAST_RADIUS, part-issued
+  // mitigations at the load
+  task automatic t_trk_radius();
+    int radii[6] = '{1, 4, 2, 4, 1, 3};
+    cfg = mc_cfg();
+    mc_start(cfg, 320_000);
+    for (int k = 0; k < 6; k++) begin
+      cyc(3000 + rnd(3000));
+      mc_wait(rnd(2), 1'b1, 20_000);
+      cfg.blast_radius = radii[k];
+      crn_tb.u_tests.wr(A_TRK_CFG, cfg_word(cfg, A_TRK_CFG));
+      crn_tb.u_tests.commit_and_wait(50_000);
+      $display("BLAST_RADIUS %0d from cycle %0d", cfg.blast_radius, now());
+    end
+    cyc(3000);
+    mc_drain(MC_RANKS, 30_000);
+    mc_report(crn_tb.u_model.EV_RADIUS, 12, 1'b1);
+    mc_end(cfg);
+  endtask
+
 
 endmodule
