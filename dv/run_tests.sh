@@ -25,6 +25,12 @@ TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
 TB_TOP=crn_tb
 
+# COVERAGE=1 builds with line, branch and cover-point coverage, and each run
+# writes its own data file next to its log
+COVERAGE=${COVERAGE:-0}
+COVERAGE_FLAGS=()
+[[ $COVERAGE == 1 ]] && COVERAGE_FLAGS=(--coverage-line --coverage-user)
+
 ERROR_PATTERN='^(\[[0-9]+\] )?(%Error|%Fatal|ERROR|FATAL|Error:|Fatal:)'
 RESULT_PATTERN='^TEST [^ ]+ (PASSED|FAILED)'
 
@@ -42,14 +48,16 @@ verilator_build() {
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
     -j "$JOBS" -Mdir "$dir/obj" -o sim \
-    --top-module "$top" "${params[@]}" \
+    --top-module "$top" "${params[@]}" "${COVERAGE_FLAGS[@]}" \
     "$LINT_WAIVERS" -f "$filelist"
 }
 
 verilator_run() {
   local dir=$1 test=$2 seed=$3
+  local data=()
+  [[ $COVERAGE == 1 ]] && data=(+verilator+coverage+file+"$dir/$test.$seed.dat")
   "$dir/obj/sim" +TEST="$test" +SEED="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed"
+    +verilator+rand+reset+2 +verilator+seed+"$seed" "${data[@]}"
 }
 
 # Internal entry points used by the parallel workers
@@ -232,7 +240,7 @@ start_build() {
   local dir="$OUT/$(build_dir_name "$build")"
   local top tracker_en lists=() list key begin
   mkdir -p "$dir"
-  rm -f "$dir/build.ok" "$dir"/*.result "$dir"/*.log
+  rm -f "$dir/build.ok" "$dir"/*.result "$dir"/*.log "$dir"/*.dat
   case $build in
     base)
       top=$TB_TOP tracker_en=0 lists=("$BASE_F" "$TB_F")
