@@ -13,3 +13,5 @@ rtl/crn_hot_row_tracker.sv
 dv/unit/crn_tracker_tb.sv
 dv/sva/crn_trk_pipe_sva.sv
 dv/sva/crn_hot_row_tracker_sva.sv
+dv/cover/crn_trk_pipe_cover.sv
+dv/cover/crn_vrr_gen_cover.sv

@@ -1,0 +1,231 @@
+.. ============================================================================
+.. test_plan.rst : Cornet-RFM test plan and cover points
+.. ============================================================================
+
+===========================
+Cornet-RFM test plan
+===========================
+
+1. Verification
+===============
+
+The block is verified in simulation by self-checking tests on fixed seeds. The
+top-level testbench drives the engine of each build through bus-functional
+models of the APB4 master, the command scheduler and the DRAM ranks, and checks
+it against a transaction-level reference model written from the interface
+specification. A rank checker flags a refresh gap, a lost or duplicated credit
+and any command that enters a blocked window. The arbiter, guard, refresh
+sequencer, activation accounting, tracker and register header have unit
+testbenches of their own. Bound checker modules hold the concurrent assertions
+(``dv/sva``) and the cover points of this plan (``dv/cover``).
+
+Every test in ``dv/tests/list.txt`` runs in CI. A line of the list names the
+build (base, tracker or a unit testbench), the test and its seed. The 64 ms
+window tests are in ``dv/tests/long.txt`` and run outside the coverage run.
+
+2. Coverage
+===========
+
+2.1 Measurement
+---------------
+
+``make coverage`` builds each testbench with line and user coverage, runs the
+test list once and reports. The same runs give the pass or fail of every test,
+so the coverage run can stand in for ``make test``. ``make coverage-report``
+reports again on the data of an earlier run.
+
+The figures are counted per shipped build over the files of its RTL list
+(``rtl/base.f`` or ``rtl/tracker.f``), never over the testbench. The counted
+points are those that the build's top-level testbench elaborates. A point
+counts as hit when a top-level test of that build or a unit test executes it.
+Points are merged by source location, so the four instances of a per-rank unit
+share one set of points.
+
+The two figures are defined as follows.
+
+============  ====================================================================
+Figure        Counted item
+============  ====================================================================
+Lines         a source line of a statement block, hit when its block runs
+Branches      an arm of an ``if``, ``case`` or ``?:``, including an implied
+              ``else``, hit when the arm is taken
+============  ====================================================================
+
+The target is 90 % of lines and 90 % of branches for each build, and every
+cover point of section 3 hit. The target fails when a figure is under 90 %, a
+cover point is not hit, a data file is missing or a line of a data file cannot
+be read. Each exclusion is a line of ``dv/coverage/exclusions.txt`` with its
+reason, and the report applies it.
+
+2.2 Cover points
+----------------
+
+Each cover point is an SVA ``cover property`` in a checker module bound to the
+unit it observes. A point is hit when its property holds in at least one cycle
+of one test in the list. The test named in the tables below is the one written
+to reach the case. Other tests can hit the point too.
+
+3. Cover points
+===============
+
+3.1 Corner cases of the requirements
+------------------------------------
+
+The corner cases named by the requirements are covered by the following points.
+
+================================  ==================================================================  ========================
+Cover point                       Event                                                               Test
+================================  ==================================================================  ========================
+c_rate_switch_forced              rate change applied in the cycle whose slot makes the rank forced   rate_switch_forced
+c_sr_full_credit                  ``sr_req`` seen by an ACTIVE rank with ``owed`` at FORCE_LEVEL      sr_full_credit
+c_trk_overflow_decoy              a new row takes an entry of a full table                            hot_rows
+c_reg_write_inflight              shadow register written while a refresh window is open              reg_write_inflight
+c_commit_in_window                commit loads into a rank whose refresh window is open               reg_write_inflight
+c_reset_under_traffic             first reset cycle with ACTs on the lanes and a rank ACTIVE          reset_traffic
+================================  ==================================================================  ========================
+
+3.2 Design review cases
+-----------------------
+
+Each row of both tables of the design review has a point that is hit in the
+cycle in which its failing case occurs.
+
+================================  ==================================================================  ========================
+Cover point                       Event                                                               Test
+================================  ==================================================================  ========================
+c_dr1_vrr_withheld                pending mitigation of a bank whose ``vrr_ok`` is low                dr1_vrr_ceiling
+c_dr2_refab_then_rfm              forced REFab handshaken with ready high, class-2 RFM of the rank    dr2_back_to_back
+c_dr3_pb_set_window               REFsb free of windows held back by another set's window             dr3_pb_backlog
+c_dr4_settle_promote              non-urgent request waiting as its rank starts SETTLING              dr4_sr_withheld
+c_dr5_reentry_wait                ``sr_req`` high on an ACTIVE rank before 4 slots since its exit     dr5_sr_abort
+c_dr6_reset_in_window             first reset cycle with a window open                                dr6_reset_mid_ref
+c_dr7_full_table_mitigation       periodic mitigation of a full table                                 vrr_overhead
+c_dr8_four_forced_pb              all four ranks forced at once in per-bank mode                      dr8_four_rank_2x
+c_dr9_trefi_3750                  slot earned at TREFI = 3,750.0                                      cov_trefi_3750
+c_dr10_spacing                    ACT closer than TRK_ACT_SPACING to the previous one of its bank     dr10_spacing_error
+c_dr11_pb_pullin_refused          per-bank pull-in refused by the sets left in the round              dr11_idle_sr_pb
+c_dr12_above_ceiling              count of an ACTIVE rank above RAA_MMT after a commit                dr12_ceiling_commit
+c_rv1_refab_replaces_rfmab        waiting class-1 RFMab replaced by a forced REFab                    rv1_forced_replaces_rfm
+c_rv2_just_below                  mitigation while the activated entry is one count below the top     hot_rows
+c_rv3_enable_in_sr                DISABLED rank enabled while its ``sr_ack`` is high                  rv3_reset_in_sr
+c_rv4_age_forced                  rank forced by a set's age with ``owed`` below FORCE_LEVEL          rv4_pullin_then_postpone
+c_rv5_vrr_entered                 VRR activation written into the table                               hot_rows
+c_rv6_reservation_blocks          the reserved count alone takes a waiting VRR's bank to RAA_MMT      dr1_vrr_ceiling
+================================  ==================================================================  ========================
+
+3.3 Rank states
+---------------
+
+Every transition of the rank life cycle (interface specification, section 7)
+has a point.
+
+================================  ==================================================================  ========================
+Cover point                       Event                                                               Test
+================================  ==================================================================  ========================
+c_rank_disabled_opening           RANK_EN set with ``sr_ack`` low                                     deadline_ab
+c_rank_disabled_self_refresh      RANK_EN set with ``sr_ack`` high                                    rv3_reset_in_sr
+c_rank_opening_disabled           RANK_EN cleared in OPENING                                          cov_rank_life
+c_rank_opening_active             OPENING ends                                                        deadline_ab
+c_rank_active_settling_sr         ``sr_req`` seen, re-entry allowed                                   sr_full_credit
+c_rank_active_settling_disable    RANK_EN cleared in ACTIVE                                           dr4_sr_withheld
+c_rank_settling_active            entry aborted                                                       dr5_sr_abort
+c_rank_settling_self_refresh      settled with the rank enabled                                       sr_full_credit
+c_rank_settling_disabled          settled after a disable                                             dr4_sr_withheld
+c_rank_self_refresh_active        exit to ACTIVE                                                      sr_full_credit
+c_rank_self_refresh_opening       exit of a rank that entered from DISABLED                           rv3_reset_in_sr
+c_rank_self_refresh_disabled      exit with RANK_EN cleared                                           cov_rank_life
+================================  ==================================================================  ========================
+
+3.4 Commands by rate and refresh mode
+-------------------------------------
+
+Each command type is covered at its handshake at each rate of its rank and in
+each refresh mode of that rank. REFab is the refresh command of all-bank mode
+and REFsb that of per-bank mode, so each is covered in its own mode only.
+Section 4 gives the reason for the two RFMab points that must never be hit and
+for the refresh commands left out of the other mode.
+
+================================  ==================================================================  ========================
+Cover point                       Event                                                               Test
+================================  ==================================================================  ========================
+c_issue_refab_1x_ab               REFab at 1x, all-bank mode                                          deadline_ab
+c_issue_refab_2x_ab               REFab at 2x, all-bank mode                                          busy_fraction_2x
+c_issue_refsb_1x_pb               REFsb at 1x, per-bank mode                                          per_bank_reads
+c_issue_refsb_2x_pb               REFsb at 2x, per-bank mode                                          dr8_four_rank_2x
+c_issue_rfmab_1x_ab               RFMab at 1x, all-bank mode                                          rfm_hammer_all
+c_issue_rfmab_2x_ab               RFMab at 2x, all-bank mode                                          cov_rfm_rates
+c_issue_rfmab_1x_pb               RFMab at 1x, per-bank mode                                          none, section 4
+c_issue_rfmab_2x_pb               RFMab at 2x, per-bank mode                                          none, section 4
+c_issue_rfmsb_1x_ab               RFMsb at 1x, all-bank mode                                          rfm_hammer
+c_issue_rfmsb_2x_ab               RFMsb at 2x, all-bank mode                                          cov_rfm_rates
+c_issue_rfmsb_1x_pb               RFMsb at 1x, per-bank mode                                          cov_rfm_rates
+c_issue_rfmsb_2x_pb               RFMsb at 2x, per-bank mode                                          cov_rfm_rates
+c_issue_vrr_1x_ab                 VRR at 1x, all-bank mode                                            hot_rows
+c_issue_vrr_2x_ab                 VRR at 2x, all-bank mode                                            cov_vrr_rates
+c_issue_vrr_1x_pb                 VRR at 1x, per-bank mode                                            cov_vrr_rates
+c_issue_vrr_2x_pb                 VRR at 2x, per-bank mode                                            cov_vrr_rates
+================================  ==================================================================  ========================
+
+3.5 Arbiter and errors
+----------------------
+
+The three ways in which the arbiter's output register changes, the URGENT_LATE
+timer and every error bit have points.
+
+================================  ==================================================================  ========================
+Cover point                       Event                                                               Test
+================================  ==================================================================  ========================
+c_arb_new_load                    empty or handshaken register loads a new pick                       deadline_ab
+c_arb_urgent_replace              waiting class 0 or 1 request replaced by a class 2 or 3 pick        rv1_forced_replaces_rfm
+c_arb_promote                     waiting request turns urgent in place                               dr4_sr_withheld
+c_arb_replace_meets_hs            replacement meets the handshake of the waiting request              dr2_back_to_back
+c_urgent_late                     T_URGENT_MAX urgent cycles without handshake                        urgent_late
+c_err_act_blocked                 ACT_BLOCKED raised                                                  act_errors
+c_err_act_same_rank               ACT_SAME_RANK raised                                                act_errors
+c_err_act_spacing                 ACT_SPACING raised                                                  act_errors
+c_err_act_rank_off                ACT_RANK_OFF raised                                                 reset_traffic
+c_err_late_refresh                LATE_REFRESH raised                                                 cov_late_refresh
+c_err_urgent_late                 URGENT_LATE raised                                                  urgent_late
+================================  ==================================================================  ========================
+
+3.6 Accounting, tracker and registers
+-------------------------------------
+
+The accounting, tracker and commit cases below complete the plan.
+
+================================  ==================================================================  ========================
+Cover point                       Event                                                               Test
+================================  ==================================================================  ========================
+c_raa_reach_ceiling               an ACT takes a count of an ACTIVE rank to RAA_MMT                   rfm_hammer
+c_vrr_reservation                 VRR waiting in the output register                                  dr1_vrr_ceiling
+c_victim_clip_row0                mitigation of a row below the blast radius                          hot_rows
+c_victim_clip_row_max             mitigation of a row within the blast radius of ROW_MAX              hot_rows
+c_trk_normalize                   every count of a table at 32,768 or more                            cov_trk_normalize
+c_trk_tie_rotation                tie at the top resolved by the pointer past the lowest entry        hot_rows
+c_vrr_queue_full                  VRR queue at three, candidates withheld                             hot_rows
+c_vrr_cancel                      VRR update cancelled by a lane ACT to its bank                      hot_rows
+c_vrr_retry                       cancelled VRR update entered again                                  hot_rows
+c_commit_boundary_waiting         pending commit loads at a round boundary while a command waits      reg_write_inflight
+================================  ==================================================================  ========================
+
+4. Points that no legal stimulus reaches
+========================================
+
+The following points are built and expected never to be hit. The coverage
+report fails if one of them is hit, and lists each with the reason given in
+``dv/coverage/exclusions.txt``.
+
+================================  ===========================================================================
+Cover point                       Reason
+================================  ===========================================================================
+c_issue_rfmab_1x_pb               RFMab is never presented in per-bank mode (interface specification,
+c_issue_rfmab_2x_pb               section 3.3), and MODE refuses RFM_ALL_BANK with REF_PER_BANK
+================================  ===========================================================================
+
+REFab in per-bank mode and REFsb in all-bank mode are not cover points. The
+sequencer presents only the refresh command of the rank's mode, and a mode
+commit loads only at a round boundary with no request of the rank at the port.
+The arbiter's pick register can still hold a refresh candidate of the old mode
+in the cycle after such a commit, and the specification counts its slots in
+either mode (section 6.1). No test aims at that cycle, so the case is not
+covered.
