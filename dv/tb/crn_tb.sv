@@ -225,6 +225,8 @@ module crn_tb
 
   crn_tb_tests_trk #(.TRACKER_EN(TRACKER_EN)) u_tests_trk ();
 
+  crn_tb_tests_cov u_tests_cov ();
+
   crn_tb_tests u_tests (
       .clk    (clk),
       .rst_n  (rst_n),

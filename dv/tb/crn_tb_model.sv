@@ -82,6 +82,7 @@ module crn_tb_model
   logic [31:0] late_cap_q;
   int          last_err_event;
   int          max_owed        [     RANKS];
+  bit          limit_check;
   int          min_owed        [     RANKS];
   int          max_age         [     RANKS];
   int          sr_entries      [     RANKS];
@@ -162,6 +163,7 @@ module crn_tb_model
   initial begin
     reg_checks  = 0;
     read_active = 1'b0;
+    limit_check = 1'b1;
     max_raa     = 0;
     for (int r = 0; r < RANKS; r++) begin
       owed_checks[r]  = 0;
@@ -401,7 +403,7 @@ module crn_tb_model
           if (owed[r] > max_owed[r]) max_owed[r] <= owed[r];
           if (owed[r] < min_owed[r]) min_owed[r] <= owed[r];
           if (max_age_of(r) > max_age[r]) max_age[r] <= max_age_of(r);
-          if (owed[r] > 4 * active[r].postpone_max) begin
+          if (limit_check && (owed[r] > 4 * active[r].postpone_max)) begin
             do_fail($sformatf(
                     "rank %0d balance %0d above %0d", r, owed[r], 4 * active[r].postpone_max));
           end
@@ -410,7 +412,7 @@ module crn_tb_model
                     "rank %0d balance %0d below %0d", r, owed[r], -4 * active[r].pullin_max));
           end
           for (int st = 0; st < SETS; st++) begin
-            if (age[r][st] > 4 * (active[r].postpone_max + 1)) begin
+            if (limit_check && (age[r][st] > 4 * (active[r].postpone_max + 1))) begin
               do_fail($sformatf(
                       "rank %0d set %0d gap %0d slots above %0d",
                       r,

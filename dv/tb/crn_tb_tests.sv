@@ -1183,7 +1183,11 @@ module crn_tb_tests
       "vrr_overhead":             crn_tb.u_tests_trk.t_vrr_overhead();
       "dr1_vrr_ceiling":          crn_tb.u_tests_trk.t_dr1();
       "dr10_spacing_error":       crn_tb.u_tests_trk.t_dr10();
-      default:                    crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
+      default: begin
+        if (crn_tb.u_tests_cov.has_test(crn_tb.test_name)) begin
+          crn_tb.u_tests_cov.run_test(crn_tb.test_name);
+        end else crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
+      end
     endcase
   end
 

@@ -107,6 +107,7 @@ module crn_tracker_tb;
   int   m_mitigations;
   int   m_holds;
   int   m_cancels;
+  int   m_normalized;
   int   m_vrr_ops;
   int   adv_a_mitigations;
 
@@ -208,6 +209,7 @@ module crn_tracker_tb;
     for (int e = 0; e < ENTRIES; e++) all_high &= (m_cnt[r][b][e] >= HALF_RANGE);
     if (all_high) begin
       for (int e = 0; e < ENTRIES; e++) m_cnt[r][b][e] -= HALF_RANGE;
+      m_normalized++;
     end
 
     low  = m_cnt[r][b][0];
@@ -396,7 +398,7 @@ module crn_tracker_tb;
         if ($urandom_range(0, 1) == 0) row = 1000 + 8 * (step % 16);
         else row = 20000 + (decoy_next++);
       end
-      "ties": begin
+      "ties", "normalize": begin
         row = 500 + 8 * (step % 16);
       end
       "adversarial": begin
@@ -439,7 +441,7 @@ module crn_tracker_tb;
         end
         return -1;
       end
-      "adversarial", "ties": begin
+      "adversarial", "ties", "normalize": begin
         for (int k = 0; k < 4; k++) begin
           b = (at + k) % 2;
           if (bank_free(r, b, at)) return b;
@@ -862,6 +864,11 @@ module crn_tracker_tb;
         act_percent   = 100;
         ready_percent = 70;
       end
+      "normalize": begin
+        act_percent   = 100;
+        ready_percent = 70;
+        for (int r = 0; r < NUM_RANKS; r++) cfg_q[r].trk_period = 10'd1000;
+      end
       "hold": begin
         act_percent   = 90;
         ready_percent = 1;
@@ -883,7 +890,11 @@ module crn_tracker_tb;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("CYCLES=%d", run_cycles)) run_cycles = 20000;
+    // Every count of a table passes half its range after about 16 * 2^15
+    // activations of one bank, at one per TRK_ACT_SPACING cycles
+    if (!$value$plusargs("CYCLES=%d", run_cycles)) begin
+      run_cycles = (test_name == "normalize") ? 4_800_000 : 20000;
+    end
     void'($urandom(seed));
     watchdog_limit    = run_cycles + DRAIN_CYCLES + 1000;
     failed            = 1'b0;
@@ -896,6 +907,7 @@ module crn_tracker_tb;
     m_mitigations     = 0;
     m_holds           = 0;
     m_cancels         = 0;
+    m_normalized      = 0;
     m_vrr_ops         = 0;
     dev_max_count     = 0;
     dev_max_limit     = 0;
@@ -999,6 +1011,8 @@ module crn_tracker_tb;
                adv_a_mitigations, adv_a_max);
     end
     if (m_spread_max > spread_limit()) fail("model spread above the derived bound");
+    if ((test_name == "normalize") && (m_normalized == 0)) fail("no table was normalized");
+    if (test_name == "normalize") $display("tracker tb: tables normalized %0d", m_normalized);
     if (failed) $display("TEST %s FAILED: %s", test_name, fail_reason);
     else $display("TEST %s PASSED", test_name);
     $finish;
