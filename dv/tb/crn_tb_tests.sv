@@ -1208,7 +1208,11 @@ module crn_tb_tests
       "trk_en_off":               crn_tb.u_tests_trk.t_trk_en_off();
       "trk_period":               crn_tb.u_tests_trk.t_trk_period();
       "trk_radius":               crn_tb.u_tests_trk.t_trk_radius();
-      default:                    crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
+      default: begin
+        if (crn_tb.u_tests_cov.has_test(crn_tb.test_name)) begin
+          crn_tb.u_tests_cov.run_test(crn_tb.test_name);
+        end else crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
+      end
     endcase
   end
 
