@@ -1,0 +1,284 @@
+// =============================================================================
+// crn_refresh_seq_formal.sv : proof harness of the refresh sequencer
+// =============================================================================
+
+module crn_refresh_seq_formal
+  import crn_pkg::*;
+(
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic [             2:0]                    rank_state,
+    input logic signed [OWED_WIDTH-1:0]               owed,
+    input logic                                       earn,
+    input logic [REFRESH_SETS-1:0][    AGE_WIDTH-1:0] age,
+    input logic [     FORCE_WIDTH-1:0]                force_level,
+    input logic [    ROUNDS_WIDTH-1:0]                pullin_max,
+    input logic [           BANKS-1:0]                pending,
+    input logic                                       take,
+    input logic                                       req_ready,
+    input logic                                       other_event,
+    input logic [             2:0]                    other_cmd,
+    input logic [           BANKS-1:0]                other_banks
+);
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof, rank 0 in per-bank mode
+  // ---------------------------------------------------------------------------
+  // Ranks 1 to 3 stay DISABLED. Every rank has its own copy of the
+  // sequencer logic, so one rank stands for all.
+  crn_cfg_if cfg_bus ();
+  crn_rank_if rank_bus ();
+  crn_issue_if issue_bus ();
+  crn_cand_if cand_bus ();
+  crn_block_if block_bus ();
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      cfg_bus.active[r] = CFG_RESET;
+      rank_bus.state[r] = RANK_DISABLED;
+      rank_bus.owed[r]  = '0;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        rank_bus.age[r][s] = '0;
+      end
+    end
+    cfg_bus.active[0].ref_per_bank = 1'b1;
+    cfg_bus.active[0].force_level  = force_level;
+    cfg_bus.active[0].pullin_max   = pullin_max;
+    rank_bus.state[0]              = rank_state_e'(rank_state);
+    rank_bus.owed[0]               = owed;
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      rank_bus.age[0][s] = age[s];
+    end
+  end
+
+  assign cfg_bus.rank_en        = 4'b0001;
+  assign rank_bus.earn          = {{(NUM_RANKS - 1) {1'b0}}, earn};
+  assign rank_bus.window_open   = '0;
+  assign cand_bus.held          = '0;
+  assign block_bus.window       = '0;
+  assign block_bus.blocked      = '0;
+
+  crn_refresh_seq u_seq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .pending({{(TOTAL_BANKS - BANKS) {1'b0}}, pending}),
+      .cfg    (cfg_bus.unit),
+      .rank   (rank_bus.seq),
+      .issue  (issue_bus.sink),
+      .cand   (cand_bus.source),
+      .block  (block_bus.seq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Candidate of rank 0
+  // ---------------------------------------------------------------------------
+  logic                 cand_valid;
+  logic                 cand_forced;
+  logic [SET_WIDTH-1:0] cand_set;
+  logic                 cand_shape;
+
+  function automatic logic [SET_WIDTH-1:0] first_set(input logic [BANKS-1:0] banks);
+    logic [SET_WIDTH-1:0] set;
+    set = '0;
+    for (int s = REFRESH_SETS - 1; s >= 0; s--) begin
+      if (banks[s]) begin
+        set = SET_WIDTH'(s);
+      end
+    end
+    return set;
+  endfunction
+
+  assign cand_valid  = cand_bus.valid[0];
+  assign cand_forced = cand_valid && (cand_bus.klass[0] == CLASS_FORCED);
+  assign cand_set    = first_set(cand_bus.banks[0]);
+  assign cand_shape  = (cand_bus.cmd[0] == CMD_REFSB) && (cand_bus.banks[0] == set_banks(cand_set));
+
+  // ---------------------------------------------------------------------------
+  // Arbiter and scheduler model
+  // ---------------------------------------------------------------------------
+  // One refresh of the rank is outstanding at a time: a candidate is taken
+  // only when none is outstanding, or as a forced replacement of a waiting
+  // request that is not forced, and never in the cycle of a refresh event of
+  // the rank (section 3.3 of the specification). A taken request is
+  // handshaken in a later cycle and its issue event follows one cycle after
+  // that. RFM and VRR events of the rank may come in any cycle without a
+  // refresh event.
+  logic                 out_valid_q;
+  logic                 out_forced_q;
+  logic [SET_WIDTH-1:0] out_set_q;
+  logic                 handshake;
+  logic                 ev_valid_q;
+  cmd_e                 ev_cmd_q;
+  logic [    BANKS-1:0] ev_banks_q;
+  logic                 ref_event;
+  logic                 taken;
+  logic                 init_q = 1'b1;
+
+  assign handshake = out_valid_q && req_ready;
+  assign ref_event = ev_valid_q && is_refresh(ev_cmd_q);
+  assign taken     = take && cand_valid && !ref_event && !handshake
+                  && (!out_valid_q || (cand_forced && !out_forced_q));
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      ev_valid_q  <= 1'b0;
+    end else begin
+      if (taken) begin
+        out_valid_q <= 1'b1;
+      end else if (handshake) begin
+        out_valid_q <= 1'b0;
+      end
+      ev_valid_q <= handshake || other_event;
+    end
+    if (taken) begin
+      out_forced_q <= cand_forced;
+      out_set_q    <= cand_set;
+    end
+    ev_cmd_q   <= handshake ? CMD_REFSB : cmd_e'(other_cmd);
+    ev_banks_q <= handshake ? set_banks(out_set_q) : other_banks;
+  end
+
+  assign issue_bus.hs         = handshake;
+  assign issue_bus.ev_valid   = ev_valid_q;
+  assign issue_bus.ev_cmd     = ev_cmd_q;
+  assign issue_bus.ev_rank    = '0;
+  assign issue_bus.ev_banks   = ev_banks_q;
+  assign issue_bus.ev_row     = '0;
+  assign issue_bus.req_valid  = out_valid_q;
+  assign issue_bus.req_urgent = out_forced_q;
+  assign issue_bus.req_cmd    = CMD_REFSB;
+  assign issue_bus.req_rank   = '0;
+  assign issue_bus.req_banks  = set_banks(out_set_q);
+  assign issue_bus.req_row    = '0;
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // The timer's outputs are free. The rank is ACTIVE or SETTLING while a
+  // refresh is outstanding or its event is due, as the settle rule gives.
+  rank_state_e state;
+  logic        runs;
+  logic        idle;
+
+  assign state = rank_state_e'(rank_state);
+  assign runs  = (state == RANK_ACTIVE) || (state == RANK_SETTLING);
+  assign idle  = (state == RANK_DISABLED) || (state == RANK_OPENING);
+
+  always_comb begin
+    if (init_q) begin
+      m_reset_first : assume (!rst_n);
+    end
+    m_state_legal : assume (rank_state <= 3'(RANK_SELF_REFRESH));
+    m_force_legal : assume (force_level >= 1);
+    m_pullin_legal : assume ((pullin_max >= 1) && (pullin_max <= 3'(PULLIN_MAX_MAX)));
+    m_other_kind : assume (!other_event || ((other_cmd >= 3'(CMD_RFMAB)) && (other_cmd <= 3'(CMD_VRR))));
+    m_other_alone : assume (!(other_event && handshake));
+    if (!init_q && (out_valid_q || ref_event || taken)) begin
+      m_running : assume (runs);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round and lock models
+  // ---------------------------------------------------------------------------
+  // The round holds the sets refreshed since the last round boundary and
+  // ends when all four are done. The lock holds the set of a forced
+  // candidate until a REFsb of that set is counted or the rank is idle.
+  logic [REFRESH_SETS-1:0] done_q;
+  logic [REFRESH_SETS-1:0] done_hit;
+  logic [   SET_WIDTH-1:0] ev_set;
+  logic                    lock_q;
+  logic [   SET_WIDTH-1:0] lock_set_q;
+  logic [REFRESH_SETS-1:0][AGE_WIDTH-1:0] age_seen_q;
+  logic [REFRESH_SETS-1:0] covered;
+
+  assign ev_set   = first_set(ev_banks_q);
+  assign done_hit = done_q | (ref_event ? (REFRESH_SETS'(1) << ev_set) : '0);
+
+  always_comb begin
+    covered = ref_event ? (REFRESH_SETS'(1) << ev_set) : '0;
+  end
+
+  logic                 lock_next;
+  logic [SET_WIDTH-1:0] lock_set;
+
+  assign lock_set  = lock_q ? lock_set_q : cand_set;
+  assign lock_next = (lock_q || cand_forced) && !(ref_event && (ev_set == lock_set)) && runs;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || idle) begin
+      done_q <= '0;
+    end else begin
+      done_q <= (&done_hit) ? '0 : done_hit;
+    end
+    if (!rst_n) begin
+      lock_q <= 1'b0;
+    end else begin
+      lock_q <= lock_next;
+    end
+    lock_set_q <= lock_set;
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      age_seen_q[s] <= (covered[s] || idle) ? '0 : age[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic check;
+  logic oldest;
+
+  assign check = !init_q && rst_n;
+
+  always_comb begin
+    oldest = 1'b1;
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      if (!done_q[s] && (age_seen_q[s] > age_seen_q[cand_set])) begin
+        oldest = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (check) begin
+      // The round is the set of sets refreshed since the last boundary
+      a_round_exact : assert (rank_bus.round_done[0] == done_q);
+
+      // Candidates are REFsb of one set
+      a_cand_shape : assert (!cand_valid || cand_shape);
+
+      // No set is refreshed twice in a round, so each is refreshed exactly
+      // once before the round ends
+      a_no_repeat : assert (!ref_event || !done_q[ev_set]);
+
+      // A forced candidate keeps its set until that set is refreshed
+      a_forced_kept : assert (!cand_forced || !lock_q || (cand_set == lock_set_q));
+
+      // A newly forced set is the oldest set not yet done
+      a_forced_oldest : assert (!cand_forced || lock_q || oldest);
+
+      // The taken request and a due event are for a set not yet done
+      l_out_open : assert (!out_valid_q || !done_q[out_set_q]);
+      l_lock_open : assert (!lock_q || !done_q[lock_set_q]);
+
+      // Induction helpers on the sequencer's own lock
+      l_lock_state : assert (lock_q == u_seq.g_rank[0].lock_q);
+      l_lock_set : assert (!lock_q || (lock_set_q == u_seq.g_rank[0].forced_set_q));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (check) begin
+      c_round_end : cover (ref_event && (&done_hit));
+      c_forced_replace : cover (taken && out_valid_q && cand_forced);
+      c_forced_other_done : cover (ref_event && lock_q && (ev_set != lock_set_q));
+      c_settling_forced : cover (cand_forced && (state == RANK_SETTLING) && (done_q != '0));
+    end
+  end
+
+endmodule
