@@ -5,7 +5,9 @@
 module crn_credit_timer_formal
   import crn_pkg::*;
 #(
-    parameter bit RESPONSIVE = 1'b0,
+    parameter bit RESPONSIVE   = 1'b0,
+    parameter bit SELF_REFRESH = 1'b0,
+    parameter bit PER_BANK     = 1'b0,
     parameter int DEADLINE   = T_URGENT_MAX + 8,
     parameter int TREFI_LOW  = int'(TREFI_MIN),
     parameter int TREFI_SPAN = 'h100
@@ -280,9 +282,13 @@ module crn_credit_timer_formal
   // ---------------------------------------------------------------------------
   // Responsive environment
   // ---------------------------------------------------------------------------
-  // All-bank refresh, no self-refresh, a configuration held from reset. The
-  // rank is refreshed within DEADLINE cycles of turning forced, and no
-  // pull-in passes PULLIN_MAX.
+  // A configuration held from reset. The rank is refreshed within DEADLINE
+  // cycles of turning forced, and no pull-in passes PULLIN_MAX. All-bank
+  // refresh without self-refresh by default. With SELF_REFRESH the power
+  // manager requests and drops self-refresh freely, and a SETTLING rank with
+  // a positive balance counts as forced. With PER_BANK every refresh is a
+  // REFsb, and a REFsb while the rank is forced is for a set of the largest
+  // age, as the sequencer's forced choice gives.
   if (RESPONSIVE) begin : g_responsive
     logic        [  WAIT_WIDTH-1:0] wait_q;
     logic                           forced;
@@ -293,6 +299,9 @@ module crn_credit_timer_formal
     logic        [     AGE_WIDTH:0] force_age;
     logic                           age_forced;
     logic                           age_over;
+    logic                           settle_work;
+    logic        [   SET_WIDTH-1:0] ev_set;
+    logic                           ev_oldest;
 
     always_comb begin
       owed_wide = LEDGER_WIDTH'(owed);
@@ -307,7 +316,21 @@ module crn_credit_timer_formal
         age_forced |= {1'b0, rank_bus.age[0][s]} >= force_age;
         age_over |= {1'b0, rank_bus.age[0][s]} > gap_limit;
       end
-      forced = running && ((owed_wide >= LEDGER_WIDTH'(force_level)) || age_forced);
+      settle_work = SELF_REFRESH && (state == RANK_SETTLING) && (owed_wide > 0);
+      forced = running && ((owed_wide >= LEDGER_WIDTH'(force_level)) || age_forced || settle_work);
+
+      ev_set = '0;
+      for (int s = REFRESH_SETS - 1; s >= 0; s--) begin
+        if (ev_banks[s]) begin
+          ev_set = SET_WIDTH'(s);
+        end
+      end
+      ev_oldest = 1'b1;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        if (rank_bus.age[0][s] > rank_bus.age[0][ev_set]) begin
+          ev_oldest = 1'b0;
+        end
+      end
     end
 
     always_ff @(posedge clk) begin
@@ -324,11 +347,19 @@ module crn_credit_timer_formal
         && (pullin_max == pullin_q) && (force_level == force_level_q) && (windows == windows_q);
 
     always_comb begin
-      m_enabled : assume (rank_en && !sr_req);
-      m_all_bank : assume (!ev_mine || (ev_cmd == CMD_REFAB));
-      m_pullin_limit : assume (!ev_mine || (owed_wide - 4 >= owed_low));
+      m_enabled : assume (rank_en && (SELF_REFRESH || !sr_req));
+      m_pullin_limit : assume (!ev_mine || (owed_wide - LEDGER_WIDTH'(slots) >= owed_low));
       m_deadline : assume (wait_q < WAIT_WIDTH'(DEADLINE));
       m_trefi_small : assume (trefi <= TREFI_WIDTH'(TREFI_LOW + TREFI_SPAN));
+      if (SELF_REFRESH) begin
+        m_round_empty : assume (round_done == '0);
+      end
+      if (PER_BANK) begin
+        m_per_bank : assume (!ev_mine || (ev_cmd == CMD_REFSB));
+        m_forced_oldest : assume (!ev_mine || !forced || ev_oldest);
+      end else begin
+        m_all_bank : assume (!ev_mine || (ev_cmd == CMD_REFAB));
+      end
       if (!init_q) begin
         m_config_held : assume (config_held);
       end
@@ -344,6 +375,35 @@ module crn_credit_timer_formal
         c_postponed : cover (owed_wide > LEDGER_WIDTH'(force_level));
         c_pulled_in : cover (owed_wide == owed_low);
         c_deadline_refresh : cover (wait_q == WAIT_WIDTH'(DEADLINE - 1));
+      end
+    end
+
+    // Reachability: self-refresh entered and left with credit owed, and a
+    // forced REFsb while another set is as old
+    if (SELF_REFRESH) begin : g_cover_sr
+      logic left_sr_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          left_sr_q <= 1'b0;
+        end else if ((state_q == RANK_SELF_REFRESH) && (state == RANK_ACTIVE)) begin
+          left_sr_q <= 1'b1;
+        end
+      end
+
+      always_comb begin
+        if (check) begin
+          c_settling_forced : cover (settle_work && ev_mine);
+          c_back_and_forced : cover (left_sr_q && forced && (owed_wide >= LEDGER_WIDTH'(force_level)));
+        end
+      end
+    end
+
+    if (PER_BANK) begin : g_cover_pb
+      always_comb begin
+        if (check) begin
+          c_forced_set : cover (ev_mine && forced && age_forced);
+        end
       end
     end
   end

@@ -7,7 +7,7 @@ FORMAL_DIR     := $(BUILD_DIR)/formal
 FORMAL_JOBS    ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS  := crn_bank_guard crn_cmd_arbiter crn_credit_timer crn_credit_timer_bound \
-                  crn_act_account
+                  crn_act_account crn_refresh_seq
 FORMAL_TESTS   := $(FORMAL_SRC)/sva_tests.txt
 FORMAL_KNOWN   := $(FORMAL_SRC)/known_issues.txt
 
@@ -15,6 +15,7 @@ FORMAL_KNOWN   := $(FORMAL_SRC)/known_issues.txt
 FORMAL_UNIT_SVA := crn_guard_tb:crn_bank_guard_props_sva \
                    crn_arbiter_tb:crn_cmd_arbiter_props_sva \
                    crn_refresh_tb:crn_credit_timer_props_sva \
+                   crn_refresh_tb:crn_refresh_seq_props_sva \
                    crn_account_tb:crn_act_account_props_sva
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
@@ -70,8 +71,9 @@ formal-sva:
 	@rm -rf $(FORMAL_DIR)/sim
 	@mkdir -p $(FORMAL_DIR)/sim/unit
 	@for pair in $(FORMAL_UNIT_SVA); do \
-	  { cat $(UNIT_DIR)/$${pair%%:*}.f; echo $(FORMAL_SRC)/$${pair#*:}.sv; } \
-	    > $(FORMAL_DIR)/sim/unit/$${pair%%:*}.f; \
+	  list=$(FORMAL_DIR)/sim/unit/$${pair%%:*}.f; \
+	  [[ -f $$list ]] || cp $(UNIT_DIR)/$${pair%%:*}.f $$list; \
+	  echo $(FORMAL_SRC)/$${pair#*:}.sv >> $$list; \
 	done
 	@{ cat $(TB_F); for pair in $(FORMAL_UNIT_SVA); do echo $(FORMAL_SRC)/$${pair#*:}.sv; done; } \
 	  > $(FORMAL_DIR)/sim/tb.f
