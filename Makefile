@@ -67,7 +67,8 @@ test:
 	dv/run_tests.sh verilator
 
 # -----------------------------------------------------------------------------
-# Synthesis, elaboration checks and the simulator's test run
+# Synthesis, elaboration checks and the simulator's test run. Layout (make
+# pnr) and the netlist checks (make netlist-checks) run outside ci.
 # -----------------------------------------------------------------------------
 include tools/flow.mk
 include formal/formal.mk

@@ -1,0 +1,48 @@
+# =============================================================================
+# config.mk : layout settings for OpenROAD-flow-scripts on ASAP7
+# =============================================================================
+
+# The caller sets PNR_RUN (the run name), PNR_TOP (the module laid out),
+# PNR_NETLIST (the synthesized netlist) and PNR_MACROS (register-file macros
+# of the run, empty for none).
+PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_RUN)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_DIR)../crn.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired at the fast corner with a small margin, because the ports
+# have a minimum delay of zero.
+export HOLD_SLACK_MARGIN  = 5
+export SETUP_SLACK_MARGIN = 5
+
+# Per-corner slack, unrouted nets and run figures after the final report
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)final_figures.tcl
