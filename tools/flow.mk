@@ -51,3 +51,148 @@ test-long:
 	TEST_LIST=dv/tests/long.txt KNOWN_ISSUES=/dev/null TEST_OUT=$(BUILD_DIR)/tests/long \
 	  TEST_TIMEOUT=2400 \
 	  dv/run_tests.sh tools/poppy_tests.sh
+
+# -----------------------------------------------------------------------------
+# Layout: gatesyn, then laypnr under OpenROAD-flow-scripts, then eqcheck
+# -----------------------------------------------------------------------------
+# The base build is laid out whole. The tracker build, above the size that
+# the flow takes whole, is laid out unit by unit: the table pipeline of one
+# rank with its register-file macros, and the victim generator of one rank.
+# doc/layout.rst gives the reasons.
+PNR_RUNS   := base trk_pipe vrr_gen
+PNR_DIR    := $(BUILD_DIR)/pnr
+PNR_CONFIG := syn/pnr/config.mk
+LAYPNR     ?= $(shell command -v laypnr)
+
+PNR_TOP_base         := crn_rfm_engine
+PNR_TOP_trk_pipe     := crn_trk_pipe
+PNR_TOP_vrr_gen      := crn_vrr_gen
+PNR_UNIT_base        :=
+PNR_UNIT_trk_pipe    := crn_trk_pipe
+PNR_UNIT_vrr_gen     := crn_vrr_gen
+PNR_F_base           := $(BASE_F)
+PNR_F_trk_pipe       := $(TRACKER_F)
+PNR_F_vrr_gen        := $(TRACKER_F)
+PNR_MACROS_base      :=
+PNR_MACROS_trk_pipe  := $(MACROS)
+PNR_MACROS_vrr_gen   :=
+PNR_TRACKER_base     := 0
+PNR_TRACKER_trk_pipe := 1
+PNR_TRACKER_vrr_gen  := 1
+
+# Slow-corner Liberty files of the equivalence check, unpacked
+EQ_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+.PHONY: pnr pnr-report netlist-checks
+
+# Every run is checked and proved even when another one misses
+pnr: $(PNR_RUNS:%=pnr-layout-%)
+	$(MAKE) -k pnr-report $(PNR_RUNS:%=pnr-eq-%)
+
+pnr-report:
+	python3 syn/pnr/figures.py $(foreach r,$(PNR_RUNS),$(r)=$(PNR_DIR)/$(r)/flow/reports/asap7/$(r)/base)
+
+pnr-synth-%:
+	@[[ -n "$${FLOW_HOME:-}" ]] || { echo "pnr $*: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $*: gatesyn, log in $(PNR_DIR)/$*/synth.log"
+	@GATESYN_VERSION="$$(gatesyn --version | head -n 1)" SYNTH_TOP=$(PNR_UNIT_$*) \
+	  SYNTH_STAGES=$(abspath $(PNR_DIR)/$*/synth/stages) \
+	  gatesyn tools/synth.tcl $* $(PNR_TRACKER_$*) $(PNR_F_$*) $(PNR_DIR)/$*/synth \
+	  $(PNR_DIR)/$*/synth.rpt $(JOBS) $(SYNTH_SDC) > $(PNR_DIR)/$*/synth.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/$*/synth.log; echo "pnr $*: gatesyn failed"; exit 1; }
+	@if grep 'SDC-002' $(PNR_DIR)/$*/synth.log; then \
+	  echo "pnr $*: a constraint was not applied"; exit 1; fi
+	@sed -n '1,/^area/p' $(PNR_DIR)/$*/synth.rpt
+
+# Every stage is redone on each call: a layout run starts from its netlist
+pnr-layout-%: pnr-synth-%
+	@[[ -x "$(LAYPNR)" ]] || { echo "pnr $*: laypnr not found"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*/flow && mkdir -p $(PNR_DIR)/$*/flow
+	@echo "pnr $*: laypnr under OpenROAD-flow-scripts, log in $(PNR_DIR)/$*/flow.log"
+	@$(MAKE) -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
+	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) \
+	  PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) PNR_MACROS="$(PNR_MACROS_$*)" \
+	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/netlist.v) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -n 40 $(PNR_DIR)/$*/flow.log; echo "pnr $*: layout flow failed"; exit 1; }
+	@python3 syn/pnr/figures.py $*=$(PNR_DIR)/$*/flow/reports/asap7/$*/base || true
+
+# eqcheck runs in the real folder, with its inputs one folder below
+pnr-eq-%:
+	@rm -rf $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/eq/in
+	@cd $(PNR_DIR)/$*/eq/in && cp $(abspath $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v) net.v \
+	  && cp -r $(abspath $(PNR_DIR)/$*/synth/stages) stages \
+	  && for lib in $(EQ_LIBS) $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib); do \
+	       name=$$(basename $$lib .gz); \
+	       if [[ $$lib == *.gz ]]; then gzip -dc $$lib > $$name; else cp $$lib $$name; fi; done
+	gatesyn ref --top $(PNR_TOP_$*) $(if $(PNR_UNIT_$*),,-G TRACKER_EN=$(PNR_TRACKER_$*)) \
+	  $(PNR_MACROS_$*:%=--blackbox %) --findings $(PNR_DIR)/$*/eq/in/findings.txt \
+	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(PNR_F_$*) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/eq/ref.log; echo "pnr $*: reference not written"; exit 1; }
+	@cd $(PNR_DIR)/$*/eq && { \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP_$*)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP_$*)'"; \
+	  echo "liberty_files: [$$(ls in/*.lib | sed 's/.*/'"'"'&'"'"'/' | paste -sd, -)]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: 1800"; \
+	  echo "threads: $(JOBS)"; \
+	  echo "report_json: eq_report.json"; \
+	  } > job.yaml
+	@echo "pnr $*: eqcheck, log in $(PNR_DIR)/$*/eq/eq.log"
+	@cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
+	  tail -n 5 eq.log; \
+	  if [[ $$status -eq 0 ]]; then echo "pnr $*: routed netlist equal to the RTL"; \
+	  else echo "pnr $*: equivalence not proved (exit $$status)"; exit 1; fi
+
+# -----------------------------------------------------------------------------
+# Netlist checks on Poppy: a top-level test and the start from X
+# -----------------------------------------------------------------------------
+# The synthesized netlist of the base build (make synth) is renamed so that
+# the wrapper in dv/gate/ stands in for the RTL top. Registers of the netlist
+# start at X with the platform's cell models and no specify blocks.
+GATE_DIR     := $(BUILD_DIR)/gate
+GATE_NETLIST := $(FLOW_DIR)/synth_base/netlist.v
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_TEST    ?= deadline_ab_short
+GATE_SEED    ?= 1
+POPPY_GATE    = poppy sim --timescale 1ns/1ps -nospecify $(GATE_DIR)/netlist.v $(GATE_CELLS)
+
+.PHONY: gate-netlist gate-test gate-xstart
+
+netlist-checks: gate-test gate-xstart
+
+gate-netlist:
+	@[[ -f $(GATE_NETLIST) ]] || $(MAKE) synth-base
+	@[[ -n "$(GATE_CELLS)" ]] || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	@grep -q '^module $(TOP)_netlist(' $(GATE_DIR)/netlist.v \
+	  || { echo "gate: no module $(TOP) in $(GATE_NETLIST)"; exit 1; }
+
+gate-test: gate-netlist
+	@echo "gate-test: $(GATE_TEST) seed $(GATE_SEED) on the base netlist, log in $(GATE_DIR)/test.log"
+	@$(POPPY_GATE) -f dv/gate/gate.f --top crn_tb --seed $(GATE_SEED) \
+	  +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) > $(GATE_DIR)/test.log 2>&1; status=$$?; \
+	  grep -E '^TEST ' $(GATE_DIR)/test.log || true; \
+	  if [[ $$status -eq 0 ]] && grep -q '^TEST $(GATE_TEST) PASSED' $(GATE_DIR)/test.log; then \
+	    echo "gate-test: passed"; else tail -n 20 $(GATE_DIR)/test.log; echo "gate-test: FAILED"; exit 1; fi
+
+gate-xstart: gate-netlist
+	@echo "gate-xstart: base netlist from X, log in $(GATE_DIR)/xstart.log"
+	@$(POPPY_GATE) -f dv/gate/xstart.f --top crn_xstart_tb --seed 1 \
+	  > $(GATE_DIR)/xstart.log 2>&1; status=$$?; \
+	  if [[ $$status -eq 0 ]] && grep -q '^TEST xstart PASSED' $(GATE_DIR)/xstart.log; then \
+	    echo "gate-xstart: every control output known after reset"; \
+	  else tail -n 20 $(GATE_DIR)/xstart.log; echo "gate-xstart: FAILED"; exit 1; fi

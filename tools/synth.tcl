@@ -4,11 +4,22 @@
 #
 # gatesyn tools/synth.tcl BUILD TRACKER_EN FILELIST OUTDIR REPORT THREADS SDC..
 # The tool's version line comes in GATESYN_VERSION, because a script here
-# cannot run other programs.
+# cannot run other programs. For a layout run of one unit, SYNTH_TOP names
+# the unit (TRACKER_EN is then not given), and SYNTH_STAGES the folder of
+# the inner stages that guide the equivalence check.
 
 lassign $argv build tracker_en filelist outdir report threads
 set sdc_files [lrange $argv 6 end]
 set top       crn_rfm_engine
+set params    [list -parameter TRACKER_EN=$tracker_en]
+if {[info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne ""} {
+  set top    $::env(SYNTH_TOP)
+  set params {}
+}
+set stage_args {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set stage_args [list -stages $::env(SYNTH_STAGES)]
+}
 
 # -----------------------------------------------------------------------------
 # Libraries: ASAP7 RVT, slow corner (SS), as the platform lists them
@@ -52,7 +63,7 @@ foreach line [split [read $channel] "\n"] {
 }
 close $channel
 
-read_rtl -top $top -parameter TRACKER_EN=$tracker_en $files
+read_rtl -top $top {*}$params $files
 set_reset_inputs rst_n
 set_design_rules -same_polarity
 set_thread_count $threads
@@ -64,7 +75,7 @@ foreach sdc $sdc_files {
 # -----------------------------------------------------------------------------
 # Build and report
 # -----------------------------------------------------------------------------
-synthesize
+synthesize {*}$stage_args
 
 file mkdir $outdir
 write_netlist $outdir/netlist.v
@@ -106,7 +117,7 @@ set status [expr {$estimate_slack >= 0 ? "met" : "VIOLATED"}]
 set channel [open $report w]
 puts $channel "Synthesis report, build $build"
 puts $channel ""
-puts $channel [format "%-34s %s" "top"            "$top (TRACKER_EN=$tracker_en)"]
+puts $channel [format "%-34s %s" "top"            "$top [join $params]"]
 puts $channel [format "%-34s %s" "tool"           $::env(GATESYN_VERSION)]
 puts $channel [format "%-34s %s" "library"        "ASAP7 7.5-track RVT, SS corner, NLDM; fakeregfile_32x46"]
 puts $channel [format "%-34s %s" "constraints"    [join $sdc_files " "]]
