@@ -316,10 +316,30 @@ reset          reset in mid-traffic, an ACT in the first cycle after it
 trk_off        TRK_EN cleared and set again on one rank, another rank in
                self-refresh for a while
 vrr_ok         ``vrr_ok`` dropped for random banks and times
+mode_sr        random ranks through SETTLING and SELF_REFRESH, entered in the
+               cycle after a VRR handshake, in the first cycle a VRR is shown
+               or with work pending, and aborted entries
+mode_disable   random ranks disabled and re-enabled, with the configuration
+               changed while DISABLED and ``vrr_ok`` low after the start
+mode_trk_en    TRK_EN cleared at a load with a held bank, with a VRR loaded in
+               the load cycle or with queued VRRs, and set again
+mode_commit    TRK_PERIOD, BLAST_RADIUS and ROW_MAX changed in the decision
+               or write cycle of a mitigation, in stage 1 of an activation,
+               and the period raised while a bank is held
 =============  ===============================================================
 
+The four ``mode_`` tests drive the port as the arbiter does: a waiting VRR
+stays valid and turns urgent when its rank starts SETTLING, and TRK_EN
+changes only at a cycle that meets the load condition. Each test counts the
+cases it was written for and fails if one of them never occurred. Their
+device model takes the bound with the largest *T* and *R* since the table
+was emptied, counts a pair added by a raised *R* or ROW_MAX from the change,
+and does not check a rank while its TRK_EN is 0.
+
 The assertions are in ``dv/sva/crn_hot_row_tracker_sva.sv`` (lane rules, the
-candidate and the hold) and ``dv/sva/crn_trk_pipe_sva.sv`` (single hit, no
-count wrap, no read and write of one word in a cycle, the VRR queue). The
+candidate, the hold, and the victims left per bank counted from the
+mitigation alone) and ``dv/sva/crn_trk_pipe_sva.sv`` (single hit, no
+count wrap, no read and write of one word in a cycle, the VRR queue, the
+parked period of a deferred mitigation, nothing written while TRK_EN is 0). The
 lane-rule assertions are switched off with ``+crn_act_errors`` in tests that
 break those rules on purpose.

@@ -26,7 +26,7 @@ module crn_hot_row_tracker_sva
     input logic [ BANK_WIDTH-1:0]                 vrr_bank,
     input logic [  NUM_RANKS-1:0]                 mit_valid,
     input logic [  NUM_RANKS-1:0][BANK_WIDTH-1:0] mit_bank,
-    input logic [  NUM_RANKS-1:0][ VICTIMS-1:0]   new_victims,
+    input logic [  NUM_RANKS-1:0][   VICTIMS-1:0] new_victims,
     input logic [  NUM_RANKS-1:0][     BANKS-1:0] pending
 );
 
@@ -192,9 +192,13 @@ bind crn_hot_row_tracker crn_hot_row_tracker_sva u_sva (
     .cand_row(cand.row),
     .cand_held(cand.held),
     .hold_next(block.hold_next),
-    .vrr_valid({g_rank[3].vrr_valid, g_rank[2].vrr_valid, g_rank[1].vrr_valid, g_rank[0].vrr_valid}),
+    .vrr_valid({
+      g_rank[3].vrr_valid, g_rank[2].vrr_valid, g_rank[1].vrr_valid, g_rank[0].vrr_valid
+    }),
     .vrr_bank(ev_bank),
-    .mit_valid({g_rank[3].mit_valid, g_rank[2].mit_valid, g_rank[1].mit_valid, g_rank[0].mit_valid}),
+    .mit_valid({
+      g_rank[3].mit_valid, g_rank[2].mit_valid, g_rank[1].mit_valid, g_rank[0].mit_valid
+    }),
     .mit_bank({g_rank[3].mit_bank, g_rank[2].mit_bank, g_rank[1].mit_bank, g_rank[0].mit_bank}),
     .new_victims({
       g_rank[3].u_gen.new_victims,

@@ -77,6 +77,13 @@ module crn_tracker_tb;
     assign rank_bus.state[r] = state_q[r];
   end
 
+  // Largest T and R since the table was emptied, limit of a deferred period
+  int m_period_max[NUM_RANKS];
+  int m_radius_max[NUM_RANKS];
+  int m_hold_limit[NUM_RANKS][BANKS];
+  int m_deferred_raised;
+  int run_t_eff_max;
+
   // ---------------------------------------------------------------------------
   // Table model, written from the tracker rules
   // ---------------------------------------------------------------------------
@@ -88,6 +95,7 @@ module crn_tracker_tb;
     bit cancelled;
     bit decided;
     bit mitigate;
+    int t_limit;
   } op_t;
 
   typedef struct {
@@ -123,6 +131,8 @@ module crn_tracker_tb;
     end
     m_queue[r].delete();
     m_flight[r].delete();
+    m_period_max[r] = int'(cfg_q[r].trk_period);
+    m_radius_max[r] = int'(cfg_q[r].blast_radius);
   endfunction
 
   // Victims at distance 1 .. R, nearest first, lower side first, in range
@@ -142,7 +152,7 @@ module crn_tracker_tb;
 
   // One activation entered into the bank's table
   function automatic void model_update(input int r, input int b, input int row, input bit mitigate,
-                                       output bit mit_done, output int mit_row,
+                                       input int t_limit, output bit mit_done, output int mit_row,
                                        output bit period_end);
     int hit;
     int min_count;
@@ -179,9 +189,12 @@ module crn_tracker_tb;
     end
 
     period = m_period[r][b] + 1;
-    if (period >= int'(cfg_q[r].trk_period)) begin
+    if (period >= t_limit) begin
       period_end = 1'b1;
       if (mitigate) begin
+        if (m_period[r][b] == (1 << TRK_PERIOD_WIDTH) - 1 && t_limit > m_hold_limit[r][b] + 1) begin
+          m_deferred_raised++;
+        end
         max_idx   = -1;
         max_count = -1;
         for (int k = 0; k < ENTRIES; k++) begin
@@ -198,7 +211,8 @@ module crn_tracker_tb;
         m_tie[r][b]          = (max_idx + 1) % ENTRIES;
         m_period[r][b]       = 0;
       end else begin
-        m_period[r][b] = int'(cfg_q[r].trk_period);
+        if (m_period[r][b] != (1 << TRK_PERIOD_WIDTH) - 1) m_hold_limit[r][b] = t_limit;
+        m_period[r][b] = (1 << TRK_PERIOD_WIDTH) - 1;
       end
     end else begin
       m_period[r][b] = period;
@@ -247,8 +261,10 @@ module crn_tracker_tb;
     real period;
     real radius;
     real period_eff;
-    period     = real'(cfg_q[r].trk_period);
-    radius     = real'(cfg_q[r].blast_radius);
+    period     = real'((m_period_max[r] > int'(cfg_q[r].trk_period)) ?
+                          m_period_max[r] : int'(cfg_q[r].trk_period));
+    radius     = real'((m_radius_max[r] > int'(cfg_q[r].blast_radius)) ?
+                          m_radius_max[r] : int'(cfg_q[r].blast_radius));
     period_eff = period + 2.0 * radius;
     return longint'($ceil(
         period_eff * (H15 + 1.0) + (period + 2.0 * radius + 1.0 + 5.0) + period_eff
@@ -260,6 +276,39 @@ module crn_tracker_tb;
     dev_snap.delete();
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int b = 0; b < BANKS; b++) dev_bank[r][b] = 0;
+    end
+  endfunction
+
+  function automatic void device_clear_rank(input int r);
+    string key;
+    string prefix;
+    string keys[$];
+    prefix = $sformatf("%0d.", r);
+    foreach (dev_acts[k]) if (k.substr(0, prefix.len() - 1) == prefix) keys.push_back(k);
+    foreach (keys[i]) dev_acts.delete(keys[i]);
+    keys.delete();
+    foreach (dev_snap[k]) if (k.substr(0, prefix.len() - 1) == prefix) keys.push_back(k);
+    foreach (keys[i]) dev_snap.delete(keys[i]);
+    for (int b = 0; b < BANKS; b++) dev_bank[r][b] = 0;
+  endfunction
+
+  // Pairs that a raised R or ROW_MAX adds are counted from the load
+  function automatic void device_new_pairs(input int r, input int old_radius, input int old_row_max,
+                                           input int new_radius, input int new_row_max);
+    foreach (dev_acts[k]) begin
+      int kr;
+      int kb;
+      int row;
+      if ($sscanf(k, "%d.%d.%d", kr, kb, row) != 3 || kr != r) continue;
+      for (int d = 1; d <= new_radius; d++) begin
+        for (int side = -1; side <= 1; side += 2) begin
+          int victim;
+          victim = row + side * d;
+          if (victim < 0 || victim > new_row_max) continue;
+          if (d <= old_radius && victim <= old_row_max) continue;
+          dev_snap[pair_key(r, kb, victim, row)] = dev_acts[k];
+        end
+      end
     end
   endfunction
 
@@ -292,7 +341,7 @@ module crn_tracker_tb;
       if (real'(count) / real'(limit) > dev_worst_ratio) begin
         dev_worst_ratio = real'(count) / real'(limit);
       end
-      if (dev_check && count > limit) begin
+      if (dev_check && cfg_q[r].trk_en && count > limit) begin
         fail($sformatf(
              "device: row %0d of rank %0d bank %0d has %0d activations since victim %0d was refreshed, bound %0d",
              row,
@@ -336,6 +385,10 @@ module crn_tracker_tb;
   int   ready_percent;
   int   vrr_issued;
   int   urgent_issued;
+
+  // Cycle the output register was loaded, port rules of the arbiter
+  int   oreg_loaded;
+  bit   port_rules;
 
   assign issue_bus.hs         = 1'b0;
   assign issue_bus.req_valid  = oreg_valid;
@@ -542,6 +595,18 @@ module crn_tracker_tb;
         if (m_victims[r][b].size() == 0) m_hold[r][b] = 1'b0;
       end
 
+      // Period limit of stage 1, largest T and R since the table was emptied
+      foreach (m_flight[r][i]) begin
+        if (cycle - m_flight[r][i].entered == 1) m_flight[r][i].t_limit = int'(cfg_q[r].trk_period);
+      end
+      if (int'(cfg_q[r].trk_period) > m_period_max[r]) m_period_max[r] = int'(cfg_q[r].trk_period);
+      if (int'(cfg_q[r].blast_radius) > m_radius_max[r]) begin
+        m_radius_max[r] = int'(cfg_q[r].blast_radius);
+      end
+      if (m_period_max[r] + 2 * m_radius_max[r] > run_t_eff_max) begin
+        run_t_eff_max = m_period_max[r] + 2 * m_radius_max[r];
+      end
+
       // Period-end decision one cycle before the write
       foreach (m_flight[r][i]) begin
         if (!m_flight[r][i].cancelled && cycle - m_flight[r][i].entered == WRITE_DELAY - 1) begin
@@ -564,7 +629,8 @@ module crn_tracker_tb;
           end
         end
         m_flight[r].push_back('{vrr: 1'b0, bank: lane_bank_prev[lane], row: lane_row_prev[lane],
-                              entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0});
+                              entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
+                              t_limit: 0});
       end else if (m_queue[r].size() != 0) begin
         bit blocked;
         blocked = 1'b0;
@@ -577,8 +643,8 @@ module crn_tracker_tb;
         end
         if (!blocked) begin
           m_flight[r].push_back('{vrr: 1'b1, bank: m_queue[r][0].bank, row: m_queue[r][0].row,
-                                entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0
-                                });
+                                entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
+                                t_limit: 0});
         end
       end
 
@@ -592,7 +658,7 @@ module crn_tracker_tb;
         if (cycle - op.entered != WRITE_DELAY) continue;
         if (op.cancelled) continue;
         if (!op.decided) fail("model: operation written without a decision");
-        model_update(r, op.bank, op.row, op.mitigate, mit_done, mit_row, period_end);
+        model_update(r, op.bank, op.row, op.mitigate, op.t_limit, mit_done, mit_row, period_end);
         if (mit_done) model_mitigate(r, op.bank, mit_row);
         else if (period_end && m_victims[r][op.bank].size() != 0) begin
           if (!m_hold[r][op.bank]) m_holds++;
@@ -664,8 +730,17 @@ module crn_tracker_tb;
       if (oreg_urgent) urgent_issued++;
     end
 
-    // A rank switched off or left ACTIVE loses its waiting request
-    if (oreg_valid && !hs && (!cfg_q[oreg_rank].trk_en || state_q[oreg_rank] != RANK_ACTIVE)) begin
+    // Under the port rules a waiting request stays and turns urgent when its
+    // rank starts SETTLING. Otherwise a rank switched off or left ACTIVE loses
+    // its waiting request.
+    if (port_rules && oreg_valid && !hs && !oreg_urgent && state_q[oreg_rank] == RANK_SETTLING) begin
+      oreg_urgent <= 1'b1;
+      oreg_wait     = 0;
+      oreg_patience = $urandom_range(1, T_URGENT_MAX - 1);
+      return;
+    end
+    if (!port_rules && oreg_valid && !hs
+        && (!cfg_q[oreg_rank].trk_en || state_q[oreg_rank] != RANK_ACTIVE)) begin
       src_masked[oreg_rank] = 1'b0;
       oreg_valid <= 1'b0;
       return;
@@ -713,6 +788,7 @@ module crn_tracker_tb;
     oreg_urgent <= (cand_bus.klass[pick] == CLASS_CEILING);
     oreg_wait        = 0;
     oreg_patience    = $urandom_range(1, T_URGENT_MAX - 1);
+    oreg_loaded      = cycle;
     src_masked[pick] = 1'b1;
   endfunction
 
@@ -730,7 +806,7 @@ module crn_tracker_tb;
       act_valid[l] <= 1'b0;
       if (!force_act && $urandom_range(0, 99) >= act_percent) continue;
       r = (test_name == "spacing") ? l : $urandom_range(0, NUM_RANKS - 1);
-      if (rank_used[r] || !cfg_q[r].trk_en || state_q[r] != RANK_ACTIVE) continue;
+      if (rank_used[r] || (!cfg_q[r].trk_en && !port_rules) || state_q[r] != RANK_ACTIVE) continue;
       b = pick_bank(r, cycle + 1);
       if (b < 0) continue;
       row          = pattern_row(r, b);
@@ -806,6 +882,357 @@ module crn_tracker_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Rank state and configuration change tests
+  // ---------------------------------------------------------------------------
+  // Each test drives one kind of change on random ranks under random traffic,
+  // with the arbiter's port rules: a waiting VRR stays valid, and turns urgent
+  // when its rank starts SETTLING. The table model carries every mitigation,
+  // hold and queued VRR through the change as the interface specification
+  // says, so a dropped or altered mitigation fails a candidate, hold or drain
+  // check. Each test also counts the cases it was written for and fails if
+  // one of them never happened.
+  int mode_seen[string];
+
+  function automatic void mode_count(input string name);
+    if (!mode_seen.exists(name)) mode_seen[name] = 0;
+    mode_seen[name]++;
+  endfunction
+
+  function automatic bit mode_pending(input int r);
+    for (int b = 0; b < BANKS; b++) begin
+      if (m_victims[r][b].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit mode_held(input int r);
+    for (int b = 0; b < BANKS; b++) begin
+      if (m_hold[r][b] && m_victims[r][b].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit mode_port_clear(input int r);
+    return !(oreg_valid && oreg_rank == r) && !(ev_valid && ev_rank == r);
+  endfunction
+
+  function automatic void mode_note(input string event_name, input int r);
+    if (mode_pending(r)) mode_count({event_name, " with a pending mitigation"});
+    if (mode_held(r)) mode_count({event_name, " with a held bank"});
+    if (m_queue[r].size() != 0) mode_count({event_name, " with queued VRRs"});
+    if (oreg_valid && oreg_rank == r) mode_count({event_name, " with a VRR waiting at the port"});
+  endfunction
+
+  task automatic mode_vrr_ok(input int r, input bit value);
+    for (int b = 0; b < BANKS; b++) vrr_ok[r*BANKS+b] = value;
+  endtask
+
+  // Wait for a cycle whose previous cycle had no request of the rank in the
+  // output register and no handshake before it, the condition of a load
+  task automatic mode_wait_load(input int r);
+    bit clear_prev;
+    clear_prev = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (clear_prev) break;
+      clear_prev = mode_port_clear(r);
+    end
+  endtask
+
+  // ACTIVE to SETTLING at one of three moments: the cycle after a VRR
+  // handshake, the cycle a VRR is first shown at the port, or any cycle with
+  // tracker work of the rank
+  task automatic mode_start_settling(input int r);
+    int kind;
+    kind = $urandom_range(0, 2);
+    for (int k = 0; k < 3000; k++) begin
+      @(negedge clk);
+      if (kind == 0 && ev_valid && ev_rank == r) begin
+        mode_count("SETTLING from the cycle after a VRR handshake");
+        break;
+      end
+      if (kind == 1 && oreg_valid && oreg_rank == r && oreg_loaded == cycle - 1) begin
+        mode_count("SETTLING in the first cycle a VRR is shown");
+        break;
+      end
+      if (kind == 2 && (mode_pending(r) || m_queue[r].size() != 0)) break;
+    end
+    mode_note("SETTLING", r);
+    state_q[r] = RANK_SETTLING;
+  endtask
+
+  // Settled once the port holds nothing of the rank
+  task automatic mode_settle(input int r, input rank_state_e next_state);
+    mode_wait_load(r);
+    state_q[r] = next_state;
+  endtask
+
+  task automatic mode_self_refresh(input int r);
+    mode_start_settling(r);
+    if ($urandom_range(0, 3) == 0) begin
+      wait_cycles($urandom_range(1, 40));
+      @(negedge clk);
+      mode_note("aborted entry", r);
+      state_q[r] = RANK_ACTIVE;
+      mode_count("self-refresh entry aborted");
+      return;
+    end
+    mode_settle(r, RANK_SELF_REFRESH);
+    mode_note("SELF_REFRESH", r);
+    wait_cycles($urandom_range(0, 400));
+    @(negedge clk);
+    mode_note("self-refresh exit", r);
+    state_q[r] = RANK_ACTIVE;
+  endtask
+
+  // Disabled rank: counts held at the ceiling, so no vrr_ok, until the
+  // conservative start has been worked off
+  task automatic mode_disable(input int r);
+    mode_start_settling(r);
+    mode_settle(r, RANK_DISABLED);
+    mode_vrr_ok(r, 1'b0);
+    mode_note("DISABLED", r);
+    wait_cycles($urandom_range(0, 300));
+    if ($urandom_range(0, 1) == 0) begin
+      @(negedge clk);
+      mode_change_cfg(r);
+      mode_count("configuration change while DISABLED");
+    end
+    @(negedge clk);
+    state_q[r] = RANK_OPENING;
+    wait_cycles($urandom_range(5, 170));
+    @(negedge clk);
+    mode_note("re-enable", r);
+    state_q[r] = RANK_ACTIVE;
+    wait_cycles($urandom_range(0, 500));
+    @(negedge clk);
+    mode_vrr_ok(r, 1'b1);
+  endtask
+
+  // TRK_EN cleared at a load with a held bank, with a VRR loaded into the
+  // output register in the load cycle, or with queued VRRs, then set again
+  task automatic mode_trk_toggle(input int r);
+    int kind;
+    bit clear_prev;
+    bit done;
+    kind       = $urandom_range(0, 2);
+    clear_prev = 1'b0;
+    done       = 1'b0;
+    for (int k = 0; k < 3000 && !done; k++) begin
+      @(negedge clk);
+      if (clear_prev) begin
+        case (kind)
+          0: done = mode_held(r);
+          1: done = oreg_valid && oreg_rank == r && oreg_loaded == cycle - 1;
+          default: done = m_queue[r].size() != 0 || mode_pending(r);
+        endcase
+      end
+      clear_prev = mode_port_clear(r);
+    end
+    if (!done) mode_wait_load(r);
+    mode_note("TRK_EN cleared", r);
+    cfg_q[r].trk_en = 1'b0;
+    wait_cycles($urandom_range(20, 400));
+    mode_wait_load(r);
+    for (int l = 0; l < ACT_LANES; l++) begin
+      if (prev_valid[l] && prev_rank[l] == r)
+        mode_count("lane ACT in the cycle before TRK_EN is set");
+    end
+    cfg_q[r].trk_en = 1'b1;
+    device_clear_rank(r);
+    mode_count("TRK_EN set again");
+  endtask
+
+  // New TRK_PERIOD, BLAST_RADIUS or ROW_MAX in the active set
+  function automatic void mode_change_cfg(input int r);
+    int old_radius;
+    int old_row_max;
+    int periods[5] = '{16, 24, 64, 200, 400};
+    int row_maxes[3] = '{63, 95, int'(ROW_MAX_RESET)};
+    old_radius  = int'(cfg_q[r].blast_radius);
+    old_row_max = int'(cfg_q[r].row_max);
+    case ($urandom_range(
+        0, 2
+    ))
+      0: cfg_q[r].trk_period = TRK_PERIOD_WIDTH'(periods[$urandom_range(0, 4)]);
+      1: cfg_q[r].blast_radius = RADIUS_WIDTH'($urandom_range(RADIUS_MIN, RADIUS_MAX));
+      default: cfg_q[r].row_max = ROW_WIDTH'(row_maxes[$urandom_range(0, 2)]);
+    endcase
+    mode_after_change(r, old_radius, old_row_max);
+  endfunction
+
+  function automatic void mode_after_change(input int r, input int old_radius,
+                                            input int old_row_max);
+    bit above;
+    above = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      foreach (m_victims[r][b][i]) above |= m_victims[r][b][i] > int'(cfg_q[r].row_max);
+    end
+    if (above) mode_count("ROW_MAX lowered below a pending victim");
+    if (int'(cfg_q[r].blast_radius) < old_radius && mode_pending(r)) begin
+      mode_count("radius lowered under a pending mitigation");
+    end
+    if (int'(cfg_q[r].blast_radius) > old_radius && mode_pending(r)) begin
+      mode_count("radius raised over a pending mitigation");
+    end
+    device_new_pairs(r, old_radius, old_row_max, int'(cfg_q[r].blast_radius),
+                     int'(cfg_q[r].row_max));
+  endfunction
+
+  // A commit timed against the model's own operations in flight: at the
+  // write of a mitigation (load in its decision cycle), one cycle after it,
+  // in the stage-1 cycle of an activation, or a raised period while a bank
+  // is held
+  task automatic mode_commit(input int r);
+    int kind;
+    bit done;
+    int old_period;
+    int old_radius;
+    int old_row_max;
+    kind = $urandom_range(0, 3);
+    done = 1'b0;
+    for (int k = 0; k < 3000 && !done; k++) begin
+      @(negedge clk);
+      case (kind)
+        0, 1: begin
+          foreach (m_flight[r][i]) begin
+            if (!m_flight[r][i].cancelled && m_flight[r][i].decided && m_flight[r][i].mitigate
+                && cycle - m_flight[r][i].entered == WRITE_DELAY) begin
+              done = 1'b1;
+            end
+          end
+          if (done) begin
+            if (kind == 1) @(negedge clk);
+            mode_count(
+                (kind == 0) ? "commit in the decision cycle of a mitigation" :
+                                     "commit in the write cycle of a mitigation");
+            old_radius  = int'(cfg_q[r].blast_radius);
+            old_row_max = int'(cfg_q[r].row_max);
+            if ($urandom_range(0, 1) == 0) begin
+              cfg_q[r].blast_radius = RADIUS_WIDTH'($urandom_range(RADIUS_MIN, RADIUS_MAX));
+            end else begin
+              cfg_q[r].row_max = (cfg_q[r].row_max == ROW_WIDTH'(95)) ? ROW_WIDTH'(63) :
+                  ROW_WIDTH'(95);
+            end
+            mode_after_change(r, old_radius, old_row_max);
+          end
+        end
+        2: begin
+          foreach (m_flight[r][i]) begin
+            if (!m_flight[r][i].cancelled && cycle - m_flight[r][i].entered == 1) done = 1'b1;
+          end
+          if (done) begin
+            mode_count("period changed in the stage-1 cycle of an activation");
+            cfg_q[r].trk_period = (cfg_q[r].trk_period > 10'd16) ? 10'd16 : 10'd24;
+          end
+        end
+        default: begin
+          if (mode_held(r)) begin
+            done                = 1'b1;
+            old_period          = int'(cfg_q[r].trk_period);
+            cfg_q[r].trk_period = TRK_PERIOD_WIDTH'(old_period + $urandom_range(100, 300));
+            mode_count("period raised while a bank is held");
+          end
+        end
+      endcase
+    end
+    if (!done) begin
+      @(negedge clk);
+      mode_change_cfg(r);
+    end
+    mode_note("commit", r);
+  endtask
+
+  task automatic mode_configure();
+    port_rules = 1'b1;
+    tvrr       = ($urandom_range(0, 1) != 0) ? 2 : int'(TVRR_RESET);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      cfg_q[r].trk_period   = 10'd16;
+      cfg_q[r].blast_radius = RADIUS_WIDTH'($urandom_range(RADIUS_MIN, RADIUS_MAX));
+      cfg_q[r].row_max      = ROW_WIDTH'(95);
+    end
+    act_percent   = 80;
+    ready_percent = 20;
+  endtask
+
+  task automatic mode_run();
+    int stop;
+    stop = cycle + run_cycles;
+    while (cycle < stop) begin
+      int r;
+      r = $urandom_range(0, NUM_RANKS - 1);
+      case (test_name)
+        "mode_sr":      mode_self_refresh(r);
+        "mode_disable": mode_disable(r);
+        "mode_trk_en":  mode_trk_toggle(r);
+        default: begin
+          mode_commit(r);
+          if (cfg_q[r].trk_period > 10'd64 && $urandom_range(0, 1) == 0) begin
+            @(negedge clk);
+            cfg_q[r].trk_period = 10'd16;
+          end
+        end
+      endcase
+      wait_cycles($urandom_range(20, 200));
+    end
+  endtask
+
+  // Cases each test must have met
+  function automatic void mode_report();
+    string wanted[$];
+    foreach (mode_seen[k]) $display("tracker tb: %0d x %s", mode_seen[k], k);
+    $display("tracker tb: deferred mitigations made after a raised period %0d", m_deferred_raised);
+    case (test_name)
+      "mode_sr": begin
+        wanted = '{
+            "SETTLING from the cycle after a VRR handshake",
+            "SETTLING in the first cycle a VRR is shown",
+            "SETTLING with a pending mitigation",
+            "SETTLING with a held bank",
+            "SETTLING with queued VRRs",
+            "SELF_REFRESH with a pending mitigation",
+            "self-refresh exit with a held bank",
+            "self-refresh entry aborted",
+            "aborted entry with a pending mitigation"
+        };
+      end
+      "mode_disable": begin
+        wanted = '{
+            "DISABLED with a pending mitigation",
+            "DISABLED with a held bank",
+            "re-enable with a pending mitigation",
+            "configuration change while DISABLED"
+        };
+      end
+      "mode_trk_en": begin
+        wanted = '{
+            "TRK_EN cleared with a held bank",
+            "TRK_EN cleared with a VRR waiting at the port",
+            "TRK_EN cleared with queued VRRs",
+            "TRK_EN set again",
+            "lane ACT in the cycle before TRK_EN is set"
+        };
+      end
+      default: begin
+        wanted = '{
+            "commit in the decision cycle of a mitigation",
+            "commit in the write cycle of a mitigation",
+            "period changed in the stage-1 cycle of an activation",
+            "period raised while a bank is held",
+            "commit with a pending mitigation",
+            "ROW_MAX lowered below a pending victim",
+            "radius lowered under a pending mitigation",
+            "radius raised over a pending mitigation"
+        };
+        if (m_deferred_raised == 0) fail("no deferred mitigation was made after a raised period");
+      end
+    endcase
+    foreach (wanted[i]) begin
+      if (!mode_seen.exists(wanted[i])) fail($sformatf("case never met: %s", wanted[i]));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Test control
   // ---------------------------------------------------------------------------
   function automatic bit model_idle();
@@ -819,6 +1246,8 @@ module crn_tracker_tb;
   endfunction
 
   task automatic configure();
+    port_rules  = 1'b0;
+    oreg_loaded = -1;
     for (int r = 0; r < NUM_RANKS; r++) begin
       cfg_q[r]              = CFG_RESET;
       cfg_q[r].trk_en       = 1'b1;
@@ -870,6 +1299,9 @@ module crn_tracker_tb;
           cfg_q[r].blast_radius = 3'd4;
         end
       end
+      "mode_sr", "mode_disable", "mode_trk_en", "mode_commit": begin
+        mode_configure();
+      end
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
@@ -893,6 +1325,8 @@ module crn_tracker_tb;
     vrr_issued        = 0;
     urgent_issued     = 0;
     m_spread_max      = 0;
+    m_deferred_raised = 0;
+    run_t_eff_max     = 0;
     m_mitigations     = 0;
     m_holds           = 0;
     m_cancels         = 0;
@@ -970,6 +1404,9 @@ module crn_tracker_tb;
         state_q[2]      = RANK_ACTIVE;
         wait_cycles(run_cycles / 2);
       end
+      "mode_sr", "mode_disable", "mode_trk_en", "mode_commit": begin
+        mode_run();
+      end
       default: begin
         wait_cycles(run_cycles);
       end
@@ -998,6 +1435,7 @@ module crn_tracker_tb;
       $display("tracker tb: row A mitigated %0d times, most activations since a victim refresh %0d",
                adv_a_mitigations, adv_a_max);
     end
+    if (test_name.substr(0, 4) == "mode_") mode_report();
     if (m_spread_max > spread_limit()) fail("model spread above the derived bound");
     if (failed) $display("TEST %s FAILED: %s", test_name, fail_reason);
     else $display("TEST %s PASSED", test_name);
@@ -1012,6 +1450,7 @@ module crn_tracker_tb;
       int t_eff;
       int l;
       t_eff = int'(cfg_q[r].trk_period) + 2 * int'(cfg_q[r].blast_radius);
+      t_eff = (run_t_eff_max > t_eff) ? run_t_eff_max : t_eff;
       l     = int'($floor(real'(t_eff) * (H15 + 1.0)));
       limit = (l > limit) ? l : limit;
     end
