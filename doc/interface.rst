@@ -359,7 +359,8 @@ Class  Name         Condition                                                   
 1      due          AB: ``owed`` >= 4. PB: ``owed`` >= 1                                      0
 0      pull-in      AB: no bank of the rank pending and ``owed`` - 4 >= -4 * PULLIN_MAX.      0
                     PB: the chosen set has no bank pending and ``owed`` - *n* >= -4 *
-                    PULLIN_MAX, where *n* is the number of sets not yet refreshed this round
+                    PULLIN_MAX, where *n* is the number of sets not yet refreshed this
+                    round
 =====  ===========  =======================================================================  ============
 
 Class 2 belongs to RFM for a bank at the ceiling and to VRR of a held bank.
