@@ -617,17 +617,17 @@ raised in the same cycle stays set and takes the new capture. ``irq`` is a
 register that is high while any bit of ERR_STATUS AND IRQ_EN is set, one cycle
 after the status changes.
 
-====  ============  ===================================================================
-Bit   Name          Raised when
-====  ============  ===================================================================
-0     ACT_BLOCKED   an ACT hits a bank that ``blocked`` shows high in that cycle
-1     ACT_SAME_RANK two ACTs to one rank in one cycle (charged to lane 1)
-2     ACT_SPACING   an ACT to a bank fewer than TRK_ACT_SPACING cycles after the previous
-3     ACT_RANK_OFF  an ACT to a rank that is DISABLED or in SELF_REFRESH
-4     LATE_REFRESH  a rank's balance or a set's age passes its hard limit (section 6.2)
-5     URGENT_LATE   in the cycle after the T_URGENT_MAX-th urgent cycle of a request without
-                    handshake, once per request
-====  ============  ===================================================================
+====  ==============  ===================================================================
+Bit   Name            Raised when
+====  ==============  ===================================================================
+0     ACT_BLOCKED     an ACT hits a bank that ``blocked`` shows high in that cycle
+1     ACT_SAME_RANK   two ACTs to one rank in one cycle (charged to lane 1)
+2     ACT_SPACING     an ACT to a bank fewer than TRK_ACT_SPACING cycles after the previous
+3     ACT_RANK_OFF    an ACT to a rank that is DISABLED or in SELF_REFRESH
+4     LATE_REFRESH    a rank's balance or a set's age passes its hard limit (section 6.2)
+5     URGENT_LATE     in the cycle after the T_URGENT_MAX-th urgent cycle of a request without
+                      handshake, once per request
+====  ==============  ===================================================================
 
 10. Ordering where events meet
 ==============================
