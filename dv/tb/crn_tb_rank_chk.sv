@@ -203,6 +203,15 @@ module crn_tb_rank_chk
     end
     rst_d <= rst_n;
 
+    // A rank starts with an empty round after reset and after OPENING
+    // (section 7.2)
+    for (int k = 0; k < RANKS; k++) begin
+      if (!rst_n || (crn_tb.u_model.state[k] == S_DISABLED)
+          || (crn_tb.u_model.state[k] == S_OPENING)) begin
+        round_done[k] <= '0;
+      end
+    end
+
     // -------------------------------------------------------------------------
     // Handshake rules
     // -------------------------------------------------------------------------
