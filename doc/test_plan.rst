@@ -200,7 +200,7 @@ c_raa_reach_ceiling               an ACT takes a count of an ACTIVE rank to RAA_
 c_vrr_reservation                 VRR waiting in the output register                                  dr1_vrr_ceiling
 c_victim_clip_row0                mitigation of a row below the blast radius                          hot_rows
 c_victim_clip_row_max             mitigation of a row within the blast radius of ROW_MAX              hot_rows
-c_trk_normalize                   every count of a table at 32,768 or more                            cov_trk_normalize
+c_trk_normalize                   every count of a table at 32,768 or more                            normalize (long list)
 c_trk_tie_rotation                tie at the top resolved by the pointer past the lowest entry        hot_rows
 c_vrr_queue_full                  VRR queue at three, candidates withheld                             hot_rows
 c_vrr_cancel                      VRR update cancelled by a lane ACT to its bank                      hot_rows

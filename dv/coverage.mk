@@ -6,13 +6,18 @@ COV_OUT        ?= $(BUILD_DIR)/tests/coverage
 COV_EXCLUSIONS ?= dv/coverage/exclusions.txt
 TEST_PLAN      ?= doc/test_plan.rst
 
+# A coverage build compiles more code than a plain one, so it gets longer
+# than the runner's default build time limit
+COV_BUILD_TIMEOUT ?= 3600
+
 .PHONY: coverage coverage-report
 
 # The test list runs once, built with coverage, and the report reads its data.
 # A failed test fails the target as well, so CI can run this in place of test.
 coverage:
 	status=0; \
-	COVERAGE=1 TEST_OUT=$(COV_OUT) dv/run_tests.sh verilator || status=1; \
+	COVERAGE=1 TEST_OUT=$(COV_OUT) BUILD_TIMEOUT=$(COV_BUILD_TIMEOUT) \
+	  dv/run_tests.sh verilator || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
