@@ -17,6 +17,7 @@ module crn_credit_timer_props_sva
     input logic        [ TREFI_WIDTH-1:0] trefi,
     input logic        [ROUNDS_WIDTH-1:0] postpone_max,
     input logic        [ROUNDS_WIDTH-1:0] pullin_max,
+    input logic        [   AGE_WIDTH-1:0] age         [REFRESH_SETS],
     input logic                           late
 );
 
@@ -108,6 +109,14 @@ module crn_credit_timer_props_sva
   ) && !late_seen_q && !late |-> (int'(owed_q) <= 4 * int'(postpone_max)) &&
       (int'(owed_q) >= -4 * int'(pullin_max)));
 
+  // Set ages within the gap limit, in every refresh mode and across
+  // self-refresh
+  for (genvar s = 0; s < REFRESH_SETS; s++) begin : g_age
+    p_age_gap :
+    assert property (serves(state_q) && !late_seen_q && !late |->
+        int'(age[s]) <= 4 * (int'(postpone_max) + 1));
+  end
+
 endmodule
 
 bind crn_credit_timer crn_credit_timer_props_sva u_crn_credit_timer_props_sva (
@@ -123,5 +132,6 @@ bind crn_credit_timer crn_credit_timer_props_sva u_crn_credit_timer_props_sva (
     .trefi       (trefi),
     .postpone_max(postpone_max),
     .pullin_max  (cfg.active[RANK].pullin_max),
+    .age         (age_q),
     .late        (err.late_refresh[RANK])
 );

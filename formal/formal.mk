@@ -7,7 +7,7 @@ FORMAL_DIR     := $(BUILD_DIR)/formal
 FORMAL_JOBS    ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS  := crn_bank_guard crn_cmd_arbiter crn_credit_timer crn_credit_timer_bound \
-                  crn_act_account crn_refresh_seq
+                  crn_act_account crn_refresh_seq crn_vrr_gen crn_trk_pipe
 FORMAL_TESTS   := $(FORMAL_SRC)/sva_tests.txt
 FORMAL_KNOWN   := $(FORMAL_SRC)/known_issues.txt
 
@@ -16,7 +16,13 @@ FORMAL_UNIT_SVA := crn_guard_tb:crn_bank_guard_props_sva \
                    crn_arbiter_tb:crn_cmd_arbiter_props_sva \
                    crn_refresh_tb:crn_credit_timer_props_sva \
                    crn_refresh_tb:crn_refresh_seq_props_sva \
-                   crn_account_tb:crn_act_account_props_sva
+                   crn_account_tb:crn_act_account_props_sva \
+                   crn_tracker_tb:crn_vrr_gen_props_sva \
+                   crn_tracker_tb:crn_trk_pipe_props_sva
+
+# Checkers whose units are in the base build
+FORMAL_BASE_SVA := crn_bank_guard_props_sva crn_cmd_arbiter_props_sva crn_credit_timer_props_sva \
+                   crn_refresh_seq_props_sva crn_act_account_props_sva
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
@@ -75,7 +81,7 @@ formal-sva:
 	  [[ -f $$list ]] || cp $(UNIT_DIR)/$${pair%%:*}.f $$list; \
 	  echo $(FORMAL_SRC)/$${pair#*:}.sv >> $$list; \
 	done
-	@{ cat $(TB_F); for pair in $(FORMAL_UNIT_SVA); do echo $(FORMAL_SRC)/$${pair#*:}.sv; done; } \
+	@{ cat $(TB_F); for checker in $(FORMAL_BASE_SVA); do echo $(FORMAL_SRC)/$$checker.sv; done; } \
 	  > $(FORMAL_DIR)/sim/tb.f
 	TEST_OUT=$(FORMAL_DIR)/sim/out $(MAKE) --no-print-directory test-sim \
 	  TEST_LIST=$(FORMAL_TESTS) UNIT_DIR=$(FORMAL_DIR)/sim/unit TB_F=$(FORMAL_DIR)/sim/tb.f \
