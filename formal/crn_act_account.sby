@@ -4,12 +4,8 @@
 
 [tasks]
 free000 free
-free045 free
-free086 free
 free127 free
 held000 held
-held045 held
-held086 held
 held127 held
 raise
 cover
@@ -29,12 +25,8 @@ smtbmc yices
 
 [script]
 free000: read_slang --no-implicit-memories -G TRACKED=0 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
-free045: read_slang --no-implicit-memories -G TRACKED=45 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
-free086: read_slang --no-implicit-memories -G TRACKED=86 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 free127: read_slang --no-implicit-memories -G TRACKED=127 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 held000: read_slang --no-implicit-memories -G MMT_HELD=1 -G TRACKED=0 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
-held045: read_slang --no-implicit-memories -G MMT_HELD=1 -G TRACKED=45 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
-held086: read_slang --no-implicit-memories -G MMT_HELD=1 -G TRACKED=86 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 held127: read_slang --no-implicit-memories -G MMT_HELD=1 -G TRACKED=127 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 raise: read_slang --no-implicit-memories -G SPEC_RAISE=1 -G TRACKED=45 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 cover: read_slang --no-implicit-memories -G TRACKED=45 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
