@@ -9,23 +9,23 @@ module crn_act_account_formal
     parameter bit SPEC_RAISE = 1'b0,
     parameter int TRACKED    = 0
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic [  NUM_RANKS-1:0][                    2:0] rank_state,
-    input logic [  NUM_RANKS-1:0][          RAA_WIDTH-1:0] raa_imt,
-    input logic [  NUM_RANKS-1:0][          RAA_WIDTH-1:0] raa_mmt,
-    input logic [  NUM_RANKS-1:0][          RAA_WIDTH-1:0] ref_dec,
-    input logic [  NUM_RANKS-1:0][          RAA_WIDTH-1:0] rfm_dec,
-    input logic [  NUM_RANKS-1:0]                          ref_per_bank,
-    input logic [  NUM_RANKS-1:0]                          rfm_all_bank,
-    input logic [  ACT_LANES-1:0]                          act_valid,
-    input logic [  ACT_LANES-1:0][         RANK_WIDTH-1:0] act_rank,
-    input logic [  ACT_LANES-1:0][         BANK_WIDTH-1:0] act_bank,
-    input logic                                            load,
-    input logic [            2:0]                          load_cmd,
-    input logic [ RANK_WIDTH-1:0]                          load_rank,
-    input logic [ BANK_WIDTH-1:0]                          load_bank,
-    input logic                                            req_ready
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [ NUM_RANKS-1:0][           2:0] rank_state,
+    input logic [ NUM_RANKS-1:0][ RAA_WIDTH-1:0] raa_imt,
+    input logic [ NUM_RANKS-1:0][ RAA_WIDTH-1:0] raa_mmt,
+    input logic [ NUM_RANKS-1:0][ RAA_WIDTH-1:0] ref_dec,
+    input logic [ NUM_RANKS-1:0][ RAA_WIDTH-1:0] rfm_dec,
+    input logic [ NUM_RANKS-1:0]                 ref_per_bank,
+    input logic [ NUM_RANKS-1:0]                 rfm_all_bank,
+    input logic [ ACT_LANES-1:0]                 act_valid,
+    input logic [ ACT_LANES-1:0][RANK_WIDTH-1:0] act_rank,
+    input logic [ ACT_LANES-1:0][BANK_WIDTH-1:0] act_bank,
+    input logic                                  load,
+    input logic [           2:0]                 load_cmd,
+    input logic [RANK_WIDTH-1:0]                 load_rank,
+    input logic [BANK_WIDTH-1:0]                 load_bank,
+    input logic                                  req_ready
 );
 
   localparam int GAP_WIDTH = $clog2(TRK_ACT_SPACING + 1);
@@ -34,11 +34,11 @@ module crn_act_account_formal
 
   localparam logic [GAP_WIDTH-1:0] GAP_FULL = GAP_WIDTH'(TRK_ACT_SPACING);
 
-  logic                           init_q = 1'b1;
-  logic                           reset_q;
-  logic [NUM_RANKS-1:0][     2:0] state_q;
-  logic [NUM_RANKS-1:0]           from_disabled_q;
-  logic [NUM_RANKS-1:0]           busy_q;
+  logic                      init_q = 1'b1;
+  logic                      reset_q;
+  logic [NUM_RANKS-1:0][2:0] state_q;
+  logic [NUM_RANKS-1:0]      from_disabled_q;
+  logic [NUM_RANKS-1:0]      busy_q;
 
   // ---------------------------------------------------------------------------
   // Unit under proof
@@ -69,16 +69,16 @@ module crn_act_account_formal
     end
   end
 
-  assign cfg_bus.rank_en        = '1;
-  assign rank_bus.round_done    = '0;
-  assign rank_bus.forced        = '0;
-  assign rank_bus.window_open   = '0;
-  assign cand_bus.held          = '0;
-  assign act_bus.valid          = act_valid;
-  assign act_bus.rank           = act_rank;
-  assign act_bus.bank           = act_bank;
-  assign act_bus.row            = '0;
-  assign block_bus.window       = '0;
+  assign cfg_bus.rank_en      = '1;
+  assign rank_bus.round_done  = '0;
+  assign rank_bus.forced      = '0;
+  assign rank_bus.window_open = '0;
+  assign cand_bus.held        = '0;
+  assign act_bus.valid        = act_valid;
+  assign act_bus.rank         = act_rank;
+  assign act_bus.bank         = act_bank;
+  assign act_bus.row          = '0;
+  assign block_bus.window     = '0;
 
   crn_act_account u_account (
       .clk   (clk),
@@ -186,9 +186,9 @@ module crn_act_account_formal
   // in the previous cycle. Rules that only concern other banks are left out,
   // because no other bank's traffic reaches the tracked bank's count.
   logic [NUM_RANKS-1:0][RAA_WIDTH-1:0] mmt_q;
-  logic [GAP_WIDTH-1:0] gap_q;
-  logic [ACT_LANES-1:0] lane_tracked;
-  logic [          1:0] acts;
+  logic [GAP_WIDTH-1:0]                gap_q;
+  logic [ACT_LANES-1:0]                lane_tracked;
+  logic [          1:0]                acts;
 
   always_comb begin
     acts = '0;
@@ -219,8 +219,7 @@ module crn_act_account_formal
       m_vrr_eligible :
       assume (!init_q && vrr_ok_q[TRACKED] && (state_q[TRACK_RANK] == 3'(RANK_ACTIVE)));
       m_vrr_not_out : assume (!req_valid_q || (req_rank_q != load_rank) || !req_banks_q[load_bank]);
-      m_vrr_not_event :
-      assume (!ev_valid_q || (ev_rank_q != load_rank) || !ev_banks_q[load_bank]);
+      m_vrr_not_event : assume (!ev_valid_q || (ev_rank_q != load_rank) || !ev_banks_q[load_bank]);
     end
   end
 
@@ -249,7 +248,7 @@ module crn_act_account_formal
     logic        step_legal;
 
     assign prior = rank_state_e'(state_q[r]);
-    assign now    = rank_state_e'(rank_state[r]);
+    assign now   = rank_state_e'(rank_state[r]);
 
     always_comb begin
       case (prior)
@@ -322,14 +321,14 @@ module crn_act_account_formal
   int                   lowered;
   int                   value;
 
-  assign mmt        = raa_mmt[TRACK_RANK];
+  assign mmt = raa_mmt[TRACK_RANK];
   assign mmt_before = mmt_q[TRACK_RANK];
   assign runs_tracked = (rank_state[TRACK_RANK] == 3'(RANK_ACTIVE))
                      || (rank_state[TRACK_RANK] == 3'(RANK_SETTLING));
   assign held       = (rank_state[TRACK_RANK] == 3'(RANK_DISABLED))
                    || (rank_state[TRACK_RANK] == 3'(RANK_OPENING));
-  assign ev_hit     = ev_valid_q && (ev_rank_q == TRACK_RANK) && ev_banks_q[TRACK_BANK];
-  assign vrr_now    = ev_hit && (ev_cmd_q == CMD_VRR);
+  assign ev_hit = ev_valid_q && (ev_rank_q == TRACK_RANK) && ev_banks_q[TRACK_BANK];
+  assign vrr_now = ev_hit && (ev_cmd_q == CMD_VRR);
   assign vrr_waiting = req_valid_q && (req_cmd_q == CMD_VRR) && (req_rank_q == TRACK_RANK)
                     && req_banks_q[TRACK_BANK];
 

@@ -170,7 +170,8 @@ module crn_act_account_props_sva
                      (model_q[b] + int'(vrr_now[b]) + int'(vrr_waiting[b]) + 1 < mmt[R]));
 
     // A count at or above both ceilings is blocked, so no legal ACT raises it
-    p_ceiling_blocked : assert property (at_both[b] |-> $past(block.ceiling_next[b]));
+    p_ceiling_blocked :
+    assert property (at_both[b] |-> $past(block.ceiling_next[b]));
 
     p_no_raise_act :
     assert property (at_both[b] && (acts[b] == 0) |=> model_q[b] <= $past(
@@ -179,9 +180,7 @@ module crn_act_account_props_sva
 
     // Section 5.3 of the specification, a VRR included
     p_no_raise :
-    assert property (at_both[b] && !broken[b] && !excused_q[b] |=> model_q[b] <= $past(
-        model_q[b]
-    ));
+    assert property (at_both[b] && !broken[b] && !excused_q[b] |=> model_q[b] <= $past(model_q[b]));
 
     // No count passes RAA_MMT while the ceiling has not been lowered
     p_below_ceiling :

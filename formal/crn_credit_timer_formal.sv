@@ -8,9 +8,9 @@ module crn_credit_timer_formal
     parameter bit RESPONSIVE   = 1'b0,
     parameter bit SELF_REFRESH = 1'b0,
     parameter bit PER_BANK     = 1'b0,
-    parameter int DEADLINE   = T_URGENT_MAX + 8,
-    parameter int TREFI_LOW  = int'(TREFI_MIN),
-    parameter int TREFI_SPAN = 'h100
+    parameter int DEADLINE     = T_URGENT_MAX + 8,
+    parameter int TREFI_LOW    = int'(TREFI_MIN),
+    parameter int TREFI_SPAN   = 'h100
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -394,7 +394,8 @@ module crn_credit_timer_formal
       always_comb begin
         if (check) begin
           c_settling_forced : cover (settle_work && ev_mine);
-          c_back_and_forced : cover (left_sr_q && forced && (owed_wide >= LEDGER_WIDTH'(force_level)));
+          c_back_and_forced :
+          cover (left_sr_q && forced && (owed_wide >= LEDGER_WIDTH'(force_level)));
         end
       end
     end

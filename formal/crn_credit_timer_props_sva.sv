@@ -113,8 +113,9 @@ module crn_credit_timer_props_sva
   // self-refresh
   for (genvar s = 0; s < REFRESH_SETS; s++) begin : g_age
     p_age_gap :
-    assert property (serves(state_q) && !late_seen_q && !late |->
-        int'(age[s]) <= 4 * (int'(postpone_max) + 1));
+    assert property (serves(
+        state_q
+    ) && !late_seen_q && !late |-> int'(age[s]) <= 4 * (int'(postpone_max) + 1));
   end
 
 endmodule

@@ -5,20 +5,20 @@
 module crn_refresh_seq_formal
   import crn_pkg::*;
 (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic [             2:0]                    rank_state,
-    input logic signed [OWED_WIDTH-1:0]               owed,
-    input logic                                       earn,
-    input logic [REFRESH_SETS-1:0][    AGE_WIDTH-1:0] age,
-    input logic [     FORCE_WIDTH-1:0]                force_level,
-    input logic [    ROUNDS_WIDTH-1:0]                pullin_max,
-    input logic [           BANKS-1:0]                pending,
-    input logic                                       take,
-    input logic                                       req_ready,
-    input logic                                       other_event,
-    input logic [             2:0]                    other_cmd,
-    input logic [           BANKS-1:0]                other_banks
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic        [             2:0]                rank_state,
+    input logic signed [  OWED_WIDTH-1:0]                owed,
+    input logic                                          earn,
+    input logic        [REFRESH_SETS-1:0][AGE_WIDTH-1:0] age,
+    input logic        [ FORCE_WIDTH-1:0]                force_level,
+    input logic        [ROUNDS_WIDTH-1:0]                pullin_max,
+    input logic        [       BANKS-1:0]                pending,
+    input logic                                          take,
+    input logic                                          req_ready,
+    input logic                                          other_event,
+    input logic        [             2:0]                other_cmd,
+    input logic        [       BANKS-1:0]                other_banks
 );
 
   // ---------------------------------------------------------------------------
@@ -51,12 +51,12 @@ module crn_refresh_seq_formal
     end
   end
 
-  assign cfg_bus.rank_en        = 4'b0001;
-  assign rank_bus.earn          = {{(NUM_RANKS - 1) {1'b0}}, earn};
-  assign rank_bus.window_open   = '0;
-  assign cand_bus.held          = '0;
-  assign block_bus.window       = '0;
-  assign block_bus.blocked      = '0;
+  assign cfg_bus.rank_en      = 4'b0001;
+  assign rank_bus.earn        = {{(NUM_RANKS - 1) {1'b0}}, earn};
+  assign rank_bus.window_open = '0;
+  assign cand_bus.held        = '0;
+  assign block_bus.window     = '0;
+  assign block_bus.blocked    = '0;
 
   crn_refresh_seq u_seq (
       .clk    (clk),
@@ -173,7 +173,8 @@ module crn_refresh_seq_formal
     m_state_legal : assume (rank_state <= 3'(RANK_SELF_REFRESH));
     m_force_legal : assume (force_level >= 1);
     m_pullin_legal : assume ((pullin_max >= 1) && (pullin_max <= 3'(PULLIN_MAX_MAX)));
-    m_other_kind : assume (!other_event || ((other_cmd >= 3'(CMD_RFMAB)) && (other_cmd <= 3'(CMD_VRR))));
+    m_other_kind :
+    assume (!other_event || ((other_cmd >= 3'(CMD_RFMAB)) && (other_cmd <= 3'(CMD_VRR))));
     m_other_alone : assume (!(other_event && handshake));
     if (!init_q && (out_valid_q || ref_event || taken)) begin
       m_running : assume (runs);
@@ -186,13 +187,13 @@ module crn_refresh_seq_formal
   // The round holds the sets refreshed since the last round boundary and
   // ends when all four are done. The lock holds the set of a forced
   // candidate until a REFsb of that set is counted or the rank is idle.
-  logic [REFRESH_SETS-1:0] done_q;
-  logic [REFRESH_SETS-1:0] done_hit;
-  logic [   SET_WIDTH-1:0] ev_set;
-  logic                    lock_q;
-  logic [   SET_WIDTH-1:0] lock_set_q;
+  logic [REFRESH_SETS-1:0]                done_q;
+  logic [REFRESH_SETS-1:0]                done_hit;
+  logic [   SET_WIDTH-1:0]                ev_set;
+  logic                                   lock_q;
+  logic [   SET_WIDTH-1:0]                lock_set_q;
   logic [REFRESH_SETS-1:0][AGE_WIDTH-1:0] age_seen_q;
-  logic [REFRESH_SETS-1:0] covered;
+  logic [REFRESH_SETS-1:0]                covered;
 
   assign ev_set   = first_set(ev_banks_q);
   assign done_hit = done_q | (ref_event ? (REFRESH_SETS'(1) << ev_set) : '0);

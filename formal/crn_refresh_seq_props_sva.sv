@@ -5,20 +5,20 @@
 module crn_refresh_seq_props_sva
   import crn_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input cfg_t                                   active    [NUM_RANKS],
-    input rank_state_e                            state     [NUM_RANKS],
-    input logic        [ AGE_WIDTH-1:0]           age       [NUM_RANKS][REFRESH_SETS],
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input cfg_t                                           active    [NUM_RANKS],
+    input rank_state_e                                    state     [NUM_RANKS],
+    input logic        [ AGE_WIDTH-1:0]                   age       [NUM_RANKS][REFRESH_SETS],
     input logic        [ NUM_RANKS-1:0][REFRESH_SETS-1:0] round_done,
-    input logic        [ NUM_RANKS-1:0]           cand_valid,
-    input class_e                                 cand_klass[NUM_RANKS],
-    input cmd_e                                   cand_cmd  [NUM_RANKS],
-    input logic        [ NUM_RANKS-1:0][BANKS-1:0] cand_banks,
-    input logic                                   ev_valid,
-    input cmd_e                                   ev_cmd,
-    input logic        [RANK_WIDTH-1:0]           ev_rank,
-    input logic        [     BANKS-1:0]           ev_banks
+    input logic        [ NUM_RANKS-1:0]                   cand_valid,
+    input class_e                                         cand_klass[NUM_RANKS],
+    input cmd_e                                           cand_cmd  [NUM_RANKS],
+    input logic        [ NUM_RANKS-1:0][       BANKS-1:0] cand_banks,
+    input logic                                           ev_valid,
+    input cmd_e                                           ev_cmd,
+    input logic        [RANK_WIDTH-1:0]                   ev_rank,
+    input logic        [     BANKS-1:0]                   ev_banks
 );
 
   default clocking cb @(posedge clk);
@@ -45,14 +45,14 @@ module crn_refresh_seq_props_sva
     logic                                   runs;
     logic                                   ref_event;
     logic                                   refab_event;
-    logic                 [    SET_WIDTH-1:0] ev_set;
+    logic [   SET_WIDTH-1:0]                ev_set;
     logic                                   forced;
-    logic                 [    SET_WIDTH-1:0] cand_set;
-    logic                 [ REFRESH_SETS-1:0] done_q;
-    logic                 [ REFRESH_SETS-1:0] done_hit;
+    logic [   SET_WIDTH-1:0]                cand_set;
+    logic [REFRESH_SETS-1:0]                done_q;
+    logic [REFRESH_SETS-1:0]                done_hit;
     logic                                   lock_q;
-    logic                 [    SET_WIDTH-1:0] lock_set_q;
-    logic                 [    SET_WIDTH-1:0] lock_set;
+    logic [   SET_WIDTH-1:0]                lock_set_q;
+    logic [   SET_WIDTH-1:0]                lock_set;
     logic                                   oldest;
     logic [REFRESH_SETS-1:0][AGE_WIDTH-1:0] age_seen_q;
     logic                                   started_q;
@@ -69,7 +69,7 @@ module crn_refresh_seq_props_sva
       done_hit    = done_q | ((ref_event && !refab_event) ? (REFRESH_SETS'(1) << ev_set) : '0);
       lock_set    = lock_q ? lock_set_q : cand_set;
 
-      oldest = 1'b1;
+      oldest      = 1'b1;
       for (int s = 0; s < REFRESH_SETS; s++) begin
         if (!done_q[s] && (age_seen_q[s] > age_seen_q[cand_set])) begin
           oldest = 1'b0;
@@ -85,7 +85,7 @@ module crn_refresh_seq_props_sva
         lock_q    <= 1'b0;
       end else begin
         started_q <= 1'b1;
-        done_q    <= (idle || refab_event || (&done_hit)) ? '0 : done_hit;
+        done_q <= (idle || refab_event || (&done_hit)) ? '0 : done_hit;
         lock_q    <= (lock_q || (forced && per_bank)) && runs
                   && !(refab_event || (ref_event && (ev_set == lock_set)));
       end
@@ -97,13 +97,15 @@ module crn_refresh_seq_props_sva
     end
 
     // The round is the set of sets refreshed since the last boundary
-    p_round_exact : assert property (started_q |-> round_done[r] == done_q);
+    p_round_exact :
+    assert property (started_q |-> round_done[r] == done_q);
 
     // Candidates have the shape of the rank's refresh mode
     p_cand_shape :
     assert property (cand_valid[r] |-> (per_bank ?
-        ((cand_cmd[r] == CMD_REFSB) && (cand_banks[r] == set_banks(cand_set))) :
-        ((cand_cmd[r] == CMD_REFAB) && (cand_banks[r] == '1))));
+        ((cand_cmd[r] == CMD_REFSB) && (cand_banks[r] == set_banks(
+        cand_set
+    ))) : ((cand_cmd[r] == CMD_REFAB) && (cand_banks[r] == '1))));
 
     // A candidate shown outside the cycle of a refresh event is a set not yet
     // refreshed in this round

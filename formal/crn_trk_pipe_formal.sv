@@ -5,18 +5,18 @@
 module crn_trk_pipe_formal
   import crn_pkg::*;
 (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic [TRK_PERIOD_WIDTH-1:0]                trk_period,
-    input logic [       ACT_LANES-1:0]                lane_valid,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [TRK_PERIOD_WIDTH-1:0]                 trk_period,
+    input logic [       ACT_LANES-1:0]                 lane_valid,
     input logic [       ACT_LANES-1:0][RANK_WIDTH-1:0] lane_rank,
     input logic [       ACT_LANES-1:0][BANK_WIDTH-1:0] lane_bank,
     input logic [       ACT_LANES-1:0][ ROW_WIDTH-1:0] lane_row,
-    input logic                                       take,
-    input logic                                       vrr_valid,
-    input logic [      BANK_WIDTH-1:0]                vrr_bank,
-    input logic [       ROW_WIDTH-1:0]                vrr_row,
-    input logic [           BANKS-1:0]                pending
+    input logic                                        take,
+    input logic                                        vrr_valid,
+    input logic [      BANK_WIDTH-1:0]                 vrr_bank,
+    input logic [       ROW_WIDTH-1:0]                 vrr_row,
+    input logic [           BANKS-1:0]                 pending
 );
 
   localparam int DEPTH = 4;
@@ -81,8 +81,7 @@ module crn_trk_pipe_formal
       m_reset_first : assume (!rst_n);
     end
     m_period_legal : assume (trk_period >= TRK_PERIOD_WIDTH'(TRK_PERIOD_MIN));
-    m_one_per_rank :
-    assume (!(lane_valid[0] && lane_valid[1] && (lane_rank[0] == lane_rank[1])));
+    m_one_per_rank : assume (!(lane_valid[0] && lane_valid[1] && (lane_rank[0] == lane_rank[1])));
     m_vrr_taken : assume (!vrr_valid || outstanding_q);
   end
 
@@ -90,12 +89,12 @@ module crn_trk_pipe_formal
   // Queue model
   // ---------------------------------------------------------------------------
   // VRRs join in order and leave when their table update is written.
-  logic [BANK_WIDTH-1:0] model_bank_q [DEPTH];
-  logic [ ROW_WIDTH-1:0] model_row_q  [DEPTH];
+  logic [ BANK_WIDTH-1:0] model_bank_q   [DEPTH];
+  logic [  ROW_WIDTH-1:0] model_row_q    [DEPTH];
   logic [COUNT_WIDTH-1:0] model_count_q;
-  logic                  commit;
-  logic [ ROW_WIDTH-1:0] row_at_write_q;
-  logic                  vrr_read;
+  logic                   commit;
+  logic [  ROW_WIDTH-1:0] row_at_write_q;
+  logic                   vrr_read;
 
   assign commit   = u_pipe.write_en && u_pipe.p4_vrr_q;
   assign vrr_read = u_pipe.read_en && !u_pipe.lane_take;
@@ -167,7 +166,8 @@ module crn_trk_pipe_formal
   always_comb begin
     if (check) begin
       c_commit : cover (commit && (model_count_q == 3'd3));
-      c_squash : cover (|(u_pipe.squash & u_pipe.flight_vrr & u_pipe.flight_valid) && (model_count_q == 3'd2));
+      c_squash :
+      cover (|(u_pipe.squash & u_pipe.flight_vrr & u_pipe.flight_valid) && (model_count_q == 3'd2));
     end
   end
 

@@ -25,8 +25,8 @@ module crn_trk_pipe_props_sva
   default disable iff (!rst_n || !trk_en);
 
   // Queue model: VRRs join in order and leave when their update is written
-  logic [BANK_WIDTH-1:0] bank_q [$];
-  logic [ ROW_WIDTH-1:0] row_q  [$];
+  logic [BANK_WIDTH-1:0] bank_q    [$];
+  logic [ ROW_WIDTH-1:0] row_q     [$];
   logic                  commit;
   int                    count;
   logic [BANK_WIDTH-1:0] head_bank;
@@ -57,12 +57,14 @@ module crn_trk_pipe_props_sva
   end
 
   // A VRR never arrives at a full queue
-  p_no_overflow : assert property (vrr_valid |-> count < DEPTH);
+  p_no_overflow :
+  assert property (vrr_valid |-> count < DEPTH);
 
   // Every VRR update written is the oldest queued VRR, with its bank and row
   p_commit_head :
-  assert property (commit |-> (count != 0) && (write_bank == head_bank) &&
-                   ($past(stage3_row) == head_row));
+  assert property (commit |-> (count != 0) && (write_bank == head_bank) && ($past(
+      stage3_row
+  ) == head_row));
 
 endmodule
 

@@ -65,15 +65,15 @@ module crn_vrr_gen_formal
   // ---------------------------------------------------------------------------
   // Unit under proof, TRK_EN set
   // ---------------------------------------------------------------------------
-  logic                  vrr_valid;
-  logic [BANK_WIDTH-1:0] vrr_bank;
-  logic                  cand_held;
-  logic [     BANKS-1:0] pending;
-  logic                  cand_valid;
-  class_e                cand_klass;
-  logic [     BANKS-1:0] cand_banks;
-  logic [ ROW_WIDTH-1:0] cand_row;
-  logic [     BANKS-1:0] hold_next;
+  logic                    vrr_valid;
+  logic   [BANK_WIDTH-1:0] vrr_bank;
+  logic                    cand_held;
+  logic   [     BANKS-1:0] pending;
+  logic                    cand_valid;
+  class_e                  cand_klass;
+  logic   [     BANKS-1:0] cand_banks;
+  logic   [ ROW_WIDTH-1:0] cand_row;
+  logic   [     BANKS-1:0] hold_next;
 
   crn_vrr_gen u_gen (
       .clk         (clk),
@@ -132,7 +132,7 @@ module crn_vrr_gen_formal
                   && (!out_valid_q || ((cand_klass == CLASS_CEILING) && !out_high_q));
   assign cand_held = out_valid_q;
   assign vrr_valid = ev_valid_q;
-  assign vrr_bank  = ev_bank_q;
+  assign vrr_bank = ev_bank_q;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
@@ -162,8 +162,8 @@ module crn_vrr_gen_formal
   // A mitigation of a bank comes only when the bank had no pending
   // mitigation in the cycle before and none was written in that cycle, as
   // the table pipeline decides it one cycle ahead of its write.
-  logic [BANKS-1:0] pending_q;
-  logic             mit_q;
+  logic [     BANKS-1:0] pending_q;
+  logic                  mit_q;
   logic [BANK_WIDTH-1:0] mit_bank_q;
 
   always_ff @(posedge clk) begin
@@ -188,12 +188,12 @@ module crn_vrr_gen_formal
   // ---------------------------------------------------------------------------
   // Model of the tracked bank
   // ---------------------------------------------------------------------------
-  victims_t             left_q;
-  victims_t             left_taken;
-  logic [ROW_WIDTH-1:0] aggressor_q;
-  logic                 issue_mine;
-  logic                 mit_mine;
-  logic [ROW_WIDTH-1:0] first_row;
+  victims_t                 left_q;
+  victims_t                 left_taken;
+  logic     [ROW_WIDTH-1:0] aggressor_q;
+  logic                     issue_mine;
+  logic                     mit_mine;
+  logic     [ROW_WIDTH-1:0] first_row;
 
   assign issue_mine = vrr_valid && (vrr_bank == TRACK_BANK);
   assign mit_mine   = mit_valid && (mit_bank == TRACK_BANK);
@@ -240,7 +240,8 @@ module crn_vrr_gen_formal
       assert (!cand_valid || (cand_bank != TRACK_BANK) || ((left_q != '0) && (cand_row == first_row)));
 
       // A candidate is one bank
-      a_cand_one_hot : assert (!cand_valid || ((cand_banks != '0) && ((cand_banks & (cand_banks - 1'b1)) == '0)));
+      a_cand_one_hot :
+      assert (!cand_valid || ((cand_banks != '0) && ((cand_banks & (cand_banks - 1'b1)) == '0)));
 
       // Induction helpers on the generator's own state
       l_victims : assert (u_gen.victims_q[TRACK_BANK] == left_q);
@@ -262,7 +263,8 @@ module crn_vrr_gen_formal
     if (check) begin
       c_last_victim : cover (issue_mine && (left_taken == '0) && (aggressor_q != '0));
       c_replaced : cover (taken && out_valid_q && (cand_bank == TRACK_BANK));
-      c_second_victim : cover (issue_mine && (left_q != victim_list(aggressor_q, blast_radius, row_max)));
+      c_second_victim :
+      cover (issue_mine && (left_q != victim_list(aggressor_q, blast_radius, row_max)));
     end
   end
 

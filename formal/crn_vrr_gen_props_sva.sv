@@ -68,12 +68,12 @@ module crn_vrr_gen_props_sva
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    victims_t             left_q;
-    victims_t             left_taken;
-    logic [ROW_WIDTH-1:0] aggressor_q;
-    logic                 issue_mine;
-    logic                 mit_mine;
-    logic                 tracking;
+    victims_t                 left_q;
+    victims_t                 left_taken;
+    logic     [ROW_WIDTH-1:0] aggressor_q;
+    logic                     issue_mine;
+    logic                     mit_mine;
+    logic                     tracking;
 
     assign issue_mine = vrr_valid && (vrr_bank == BANK_WIDTH'(b));
     assign mit_mine   = mit_valid && (mit_bank == BANK_WIDTH'(b));
@@ -100,15 +100,19 @@ module crn_vrr_gen_props_sva
     end
 
     // Pending until the last victim is taken
-    p_pending_exact : assert property (tracking |-> pending[b] == (left_taken != '0));
+    p_pending_exact :
+    assert property (tracking |-> pending[b] == (left_taken != '0));
 
     // A VRR of the bank takes a victim that is left, and the candidate is
     // the first victim left
-    p_issue_victim : assert property (tracking && issue_mine |-> left_q != '0);
+    p_issue_victim :
+    assert property (tracking && issue_mine |-> left_q != '0);
 
     p_cand_first :
     assert property (tracking && cand_valid && cand_banks[b] |->
-        (left_q != '0) && (cand_row == victim_row(aggressor_q, first_position(left_q))));
+        (left_q != '0) && (cand_row == victim_row(
+        aggressor_q, first_position(left_q)
+    )));
   end
 
 endmodule
