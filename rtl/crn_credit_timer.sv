@@ -86,6 +86,7 @@ module crn_credit_timer
   // Opening length
   // ---------------------------------------------------------------------------
   logic [WINDOW_WIDTH-1:0] windows     [NUM_WINDOWS];
+  logic [ NUM_WINDOWS-1:0] widest;
   logic [WINDOW_WIDTH-1:0] open_length;
 
   assign windows[0] = cfg.active[RANK].trfc_ab;
@@ -94,11 +95,19 @@ module crn_credit_timer
   assign windows[3] = cfg.active[RANK].trfm_sb;
   assign windows[4] = cfg.active[RANK].tvrr;
 
+  // Every window is compared with every other in parallel, because a chain
+  // of compares misses the clock. Equal widest windows OR together safely.
   always_comb begin
-    open_length = windows[0];
-    for (int w = 1; w < NUM_WINDOWS; w++) begin
-      if (windows[w] > open_length) begin
-        open_length = windows[w];
+    open_length = '0;
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      widest[w] = 1'b1;
+      for (int v = 0; v < NUM_WINDOWS; v++) begin
+        if (windows[v] > windows[w]) begin
+          widest[w] = 1'b0;
+        end
+      end
+      if (widest[w]) begin
+        open_length = open_length | windows[w];
       end
     end
   end

@@ -159,15 +159,28 @@ module crn_vrr_gen
 
   assign pick_bank = rotate_q + pick_offset;
 
+  // The step from the aggressor to each bank's first victim comes from
+  // registers alone, so only one add is left behind the bank choice, which
+  // otherwise misses the clock. Steps are two's complement, -4 to +4.
+  localparam int STEP_WIDTH = DIST_WIDTH + 1;
+
+  logic [STEP_WIDTH-1:0] first_step[BANKS];
+  logic [STEP_WIDTH-1:0] pick_step;
+
   always_comb begin
-    pick_row = '0;
-    for (int j = VICTIMS - 1; j >= 0; j--) begin
-      if (victims_q[pick_bank][j]) begin
-        pick_row = (j % 2 == 0) ? aggressor_q[pick_bank] - ROW_WIDTH'(slot_dist(j)) :
-            aggressor_q[pick_bank] + ROW_WIDTH'(slot_dist(j));
+    for (int b = 0; b < BANKS; b++) begin
+      first_step[b] = '0;
+      for (int j = VICTIMS - 1; j >= 0; j--) begin
+        if (victims_q[b][j]) begin
+          first_step[b] = (j % 2 == 0) ? -STEP_WIDTH'(slot_dist(j)) : STEP_WIDTH'(slot_dist(j));
+        end
       end
     end
   end
+
+  assign pick_step = first_step[pick_bank];
+  assign pick_row  = busy[pick_bank] ?
+      aggressor_q[pick_bank] + {{(ROW_WIDTH - STEP_WIDTH) {pick_step[STEP_WIDTH-1]}}, pick_step} : '0;
 
   // ---------------------------------------------------------------------------
   // Candidate register
