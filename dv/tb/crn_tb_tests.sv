@@ -253,7 +253,7 @@ module crn_tb_tests
   // ---------------------------------------------------------------------------
   // deadline_ab, deadline_pb
   // ---------------------------------------------------------------------------
-  task automatic t_deadline(input bit per_bank);
+  task automatic t_deadline(input bit per_bank, input int steps = 6);
     int urgent;
     cfg = cfg_reset();
     cfg.ref_per_bank = int'(per_bank);
@@ -265,7 +265,7 @@ module crn_tb_tests
     crn_tb.u_sched.accept_permille <= 200;
     crn_tb.u_sched.urgent_mode     <= URGENT_EXACT;
     start(cfg, 4'hF);
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < steps; k++) begin
       cyc(50_000);
       check_credit(rnd(RANKS));
     end
@@ -1150,6 +1150,7 @@ module crn_tb_tests
     case (crn_tb.test_name)
       "deadline_ab":              t_deadline(1'b0);
       "deadline_pb":              t_deadline(1'b1);
+      "deadline_ab_short":        t_deadline(1'b0, 1);
       "rate_switch":              t_rate_switch();
       "busy_fraction_1x":         t_busy(1'b0);
       "busy_fraction_2x":         t_busy(1'b1);
