@@ -33,9 +33,9 @@ pb_cover: smtbmc yices
 proof: read_slang --no-implicit-memories -G RESPONSIVE=1 -G TREFI_LOW=4096 -G TREFI_SPAN=256 -G DEADLINE=6 crn_pkg.sv crn_cfg_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_credit_timer.sv crn_credit_timer_formal.sv --top crn_credit_timer_formal
 cover: read_slang --no-implicit-memories -G RESPONSIVE=1 -G TREFI_LOW=4096 -G TREFI_SPAN=256 -G DEADLINE=6 crn_pkg.sv crn_cfg_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_credit_timer.sv crn_credit_timer_formal.sv --top crn_credit_timer_formal
 sr: read_slang --no-implicit-memories -G RESPONSIVE=1 -G SELF_REFRESH=1 -G TREFI_LOW=4096 -G TREFI_SPAN=0 -G DEADLINE=6 crn_pkg.sv crn_cfg_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_credit_timer.sv crn_credit_timer_formal.sv --top crn_credit_timer_formal
-sr_cover: read_slang --no-implicit-memories -G RESPONSIVE=1 -G SELF_REFRESH=1 -G TREFI_LOW=4096 -G TREFI_SPAN=256 -G DEADLINE=6 crn_pkg.sv crn_cfg_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_credit_timer.sv crn_credit_timer_formal.sv --top crn_credit_timer_formal
+sr_cover: read_slang --no-implicit-memories -G RESPONSIVE=1 -G SELF_REFRESH=1 -G TREFI_LOW=4096 -G TREFI_SPAN=0 -G DEADLINE=6 crn_pkg.sv crn_cfg_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_credit_timer.sv crn_credit_timer_formal.sv --top crn_credit_timer_formal
 pb: read_slang --no-implicit-memories -G RESPONSIVE=1 -G PER_BANK=1 -G TREFI_LOW=8192 -G TREFI_SPAN=0 -G DEADLINE=3 crn_pkg.sv crn_cfg_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_credit_timer.sv crn_credit_timer_formal.sv --top crn_credit_timer_formal
-pb_cover: read_slang --no-implicit-memories -G RESPONSIVE=1 -G PER_BANK=1 -G TREFI_LOW=16384 -G TREFI_SPAN=256 -G DEADLINE=6 crn_pkg.sv crn_cfg_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_credit_timer.sv crn_credit_timer_formal.sv --top crn_credit_timer_formal
+pb_cover: read_slang --no-implicit-memories -G RESPONSIVE=1 -G PER_BANK=1 -G TREFI_LOW=8192 -G TREFI_SPAN=0 -G DEADLINE=3 crn_pkg.sv crn_cfg_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_credit_timer.sv crn_credit_timer_formal.sv --top crn_credit_timer_formal
 prep -top crn_credit_timer_formal
 
 [files]

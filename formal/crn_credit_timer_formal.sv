@@ -266,7 +266,8 @@ module crn_credit_timer_formal
   always_comb begin
     if (check) begin
       c_switch_earn : cover (running && earn && (rate_2x != rate_q) && (phase != '0));
-      c_refresh_and_earn : cover (earn && (slots == 3'd4) && (state == RANK_ACTIVE));
+      c_refresh_and_earn :
+      cover (earn && (slots == (PER_BANK ? 3'd1 : 3'd4)) && (state == RANK_ACTIVE));
     end
   end
 
@@ -300,6 +301,7 @@ module crn_credit_timer_formal
     logic                           age_forced;
     logic                           age_over;
     logic                           settle_work;
+    logic signed [LEDGER_WIDTH-1:0] slots_wide;
     logic        [   SET_WIDTH-1:0] ev_set;
     logic                           ev_oldest;
 
@@ -316,6 +318,7 @@ module crn_credit_timer_formal
         age_forced |= {1'b0, rank_bus.age[0][s]} >= force_age;
         age_over |= {1'b0, rank_bus.age[0][s]} > gap_limit;
       end
+      slots_wide = LEDGER_WIDTH'(slots);
       settle_work = SELF_REFRESH && (state == RANK_SETTLING) && (owed_wide > 0);
       forced = running && ((owed_wide >= LEDGER_WIDTH'(force_level)) || age_forced || settle_work);
 
@@ -348,7 +351,7 @@ module crn_credit_timer_formal
 
     always_comb begin
       m_enabled : assume (rank_en && (SELF_REFRESH || !sr_req));
-      m_pullin_limit : assume (!ev_mine || (owed_wide - LEDGER_WIDTH'(slots) >= owed_low));
+      m_pullin_limit : assume (!ev_mine || (owed_wide - slots_wide >= owed_low));
       m_deadline : assume (wait_q < WAIT_WIDTH'(DEADLINE));
       m_trefi_small : assume (trefi <= TREFI_WIDTH'(TREFI_LOW + TREFI_SPAN));
       if (SELF_REFRESH) begin
