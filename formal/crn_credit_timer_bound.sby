@@ -13,7 +13,8 @@ pb_cover
 [options]
 proof: mode prove
 sr: mode prove
-pb: mode prove
+pb: mode bmc
+pb: depth 30
 cover: mode cover
 cover: depth 40
 sr_cover: mode cover
@@ -24,7 +25,7 @@ pb_cover: depth 40
 [engines]
 proof: abc pdr
 sr: abc pdr
-pb: abc pdr
+pb: smtbmc yices
 cover: smtbmc yices
 sr_cover: smtbmc yices
 pb_cover: smtbmc yices

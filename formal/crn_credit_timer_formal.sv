@@ -288,8 +288,8 @@ module crn_credit_timer_formal
   // refresh without self-refresh by default. With SELF_REFRESH the power
   // manager requests and drops self-refresh freely, and a SETTLING rank with
   // a positive balance counts as forced. With PER_BANK every refresh is a
-  // REFsb, and a REFsb while the rank is forced is for a set of the largest
-  // age, as the sequencer's forced choice gives.
+  // REFsb of one whole set, and a REFsb while the rank is forced is for a set
+  // of the largest age, as the sequencer's forced choice gives.
   if (RESPONSIVE) begin : g_responsive
     logic        [  WAIT_WIDTH-1:0] wait_q;
     logic                           forced;
@@ -358,7 +358,8 @@ module crn_credit_timer_formal
         m_round_empty : assume (round_done == '0);
       end
       if (PER_BANK) begin
-        m_per_bank : assume (!ev_mine || (ev_cmd == CMD_REFSB));
+        m_per_bank :
+        assume (!ev_mine || ((ev_cmd == CMD_REFSB) && (ev_banks == set_banks(ev_set))));
         m_forced_oldest : assume (!ev_mine || !forced || ev_oldest);
       end else begin
         m_all_bank : assume (!ev_mine || (ev_cmd == CMD_REFAB));
