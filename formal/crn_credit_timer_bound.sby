@@ -13,8 +13,7 @@ pb_cover
 [options]
 proof: mode prove
 sr: mode prove
-pb: mode bmc
-pb: depth 30
+pb: mode prove
 cover: mode cover
 cover: depth 40
 sr_cover: mode cover
@@ -25,7 +24,7 @@ pb_cover: depth 40
 [engines]
 proof: abc pdr
 sr: abc pdr
-pb: smtbmc yices
+pb: abc pdr
 cover: smtbmc yices
 sr_cover: smtbmc yices
 pb_cover: smtbmc yices
