@@ -502,6 +502,45 @@ module crn_tracker_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Held banks first (test held_first)
+  // ---------------------------------------------------------------------------
+  // A bank that is held and eligible in cycle t - 1 (victims left, vrr_ok, no
+  // VRR taken from it in that cycle) moves a class-1 candidate to a held bank,
+  // and a new choice takes a held bank first. No class-1 candidate is shown in
+  // cycle t (interface specification, section 11.5).
+  bit held_first_on;
+  bit held_ready_prev[NUM_RANKS];
+  int held_first_checks;
+
+  function automatic void held_first_step();
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!rst_n) begin
+        held_ready_prev[r] = 1'b0;
+        continue;
+      end
+      if (held_first_on && held_ready_prev[r] && cand_bus.valid[r]) begin
+        held_first_checks++;
+        if (cand_bus.klass[r] != CLASS_CEILING) begin
+          fail($sformatf(
+               "rank %0d bank %0d class-%0d candidate while a held bank was eligible",
+               r,
+               cand_bank(r),
+               cand_bus.klass[r]
+               ));
+        end
+      end
+      held_ready_prev[r] = 1'b0;
+      if (!cfg_q[r].trk_en) continue;
+      for (int b = 0; b < BANKS; b++) begin
+        if (hold_expect_prev[r][b] && (m_victims[r][b].size() != 0) && vrr_ok[r*BANKS+b]
+            && !(ev_valid && (ev_rank == r) && (ev_bank == b))) begin
+          held_ready_prev[r] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Model step for cycle t
   // ---------------------------------------------------------------------------
   function automatic void model_step(
@@ -760,6 +799,7 @@ module crn_tracker_tb;
   always @(posedge clk) begin
     if (running) begin
       hold_blocked = block_bus.hold_next;
+      held_first_step();
       if (!rst_n) begin
         for (int r = 0; r < NUM_RANKS; r++) begin
           model_clear(r);
@@ -826,6 +866,8 @@ module crn_tracker_tb;
       cfg_q[r].blast_radius = 3'd2;
       state_q[r]            = RANK_ACTIVE;
     end
+    held_first_on     = 1'b0;
+    held_first_checks = 0;
     act_percent   = 70;
     ready_percent = 40;
     dev_check     = 1'b1;
@@ -865,6 +907,15 @@ module crn_tracker_tb;
       "hold": begin
         act_percent   = 90;
         ready_percent = 1;
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          cfg_q[r].trk_period   = 10'd16;
+          cfg_q[r].blast_radius = 3'd4;
+        end
+      end
+      "held_first": begin
+        act_percent   = 90;
+        ready_percent = 10;
+        held_first_on = 1'b1;
         for (int r = 0; r < NUM_RANKS; r++) begin
           cfg_q[r].trk_period   = 10'd16;
           cfg_q[r].blast_radius = 3'd4;
@@ -948,7 +999,7 @@ module crn_tracker_tb;
     rst_n = 1'b1;
 
     case (test_name)
-      "reset": begin
+      "reset", "held_first": begin
         wait_cycles(run_cycles / 2);
         @(negedge clk);
         rst_n = 1'b0;
@@ -999,6 +1050,10 @@ module crn_tracker_tb;
                adv_a_mitigations, adv_a_max);
     end
     if (m_spread_max > spread_limit()) fail("model spread above the derived bound");
+    if (held_first_on) begin
+      $display("tracker tb: held-first checks %0d", held_first_checks);
+      if (held_first_checks == 0) fail("no candidate was shown while a held bank was eligible");
+    end
     if (failed) $display("TEST %s FAILED: %s", test_name, fail_reason);
     else $display("TEST %s PASSED", test_name);
     $finish;
