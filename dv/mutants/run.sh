@@ -1,20 +1,33 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : apply each mutant to a copy and run its test
+# run.sh : apply each mutant to a copy and run its test or proof
 # =============================================================================
 # Usage: dv/mutants/run.sh [ID...]
 # Each row of table.tsv is applied to its own copy of rtl/ and dv/ under
-# build/mutants/ID and run against the test the row names. A mutant is killed
-# when that test fails on a check, an assertion or the cycle watchdog. A build
-# error or a wall-clock time-out is reported and is no kill.
+# build/mutants/ID. A row passes when its test fails on a check, an assertion
+# or the cycle watchdog (killed), when the equivalence checker proves the
+# mutated unit equal to the original (proved), or when the row carries a
+# written waiver. Everything else fails the row: a survivor, a build error, a
+# wall-clock time-out, an undecided proof or a result that cannot be read.
 
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-root=$PWD
 table=dv/mutants/table.tsv
-out=build/mutants
+out=${MUTANT_OUT:-build/mutants}
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
+
+# -----------------------------------------------------------------------------
+# Limits
+# -----------------------------------------------------------------------------
+# The copies are built without C++ optimization: the tests are short and the
+# build is most of a row's time.
+export MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+export TMPDIR=/tmp
+export BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1200}
+export TEST_TIMEOUT=${MUTANT_TEST_TIMEOUT:-600}
+export ROW_TIMEOUT=${MUTANT_ROW_TIMEOUT:-1800}
+WAIVER_LIMIT=2
 
 ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
@@ -24,63 +37,148 @@ fi
 # -----------------------------------------------------------------------------
 # One mutant
 # -----------------------------------------------------------------------------
+# Writes "ID RESULT PASS|FAIL DETAIL" to the row's result file.
+record() {
+  printf '%s\t%s\t%s\t%s\n' "$1" "$2" "$3" "$(printf '%s' "$4" | tr '\t\n' '  ' | cut -c1-160)" \
+    > "$out/$1/result"
+}
+
+simulate() {
+  local id=$1 dir=$2 test=$3
+  local build name seed record status seconds reason build_time
+  read -r build name seed <<< "$test"
+  printf '%s\n' "$test" > "$dir/list.txt"
+  (cd "$dir" && JOBS=1 TEST_LIST=list.txt KNOWN_ISSUES=/dev/null TEST_OUT=build/run \
+    dv/run_tests.sh verilator > run.log 2>&1)
+
+  record=$dir/build/run/${build//:/_}/$name.$seed.result
+  build_time=$(grep -oE '^BUILD FAILED .* after [0-9]+ s' "$dir/run.log" | grep -oE '[0-9]+ s$')
+  if [[ -n $build_time ]]; then
+    if ((${build_time% s} >= BUILD_TIMEOUT)); then
+      record "$id" TIMEOUT FAIL "build passed the ${BUILD_TIMEOUT} s limit"
+    else
+      record "$id" NOBUILD FAIL "does not build, see $dir/run.log"
+    fi
+    return
+  fi
+  if [[ ! -f $record ]]; then
+    record "$id" UNREAD FAIL "no result record, see $dir/run.log"
+    return
+  fi
+  IFS=$'\t' read -r status seconds reason < "$record"
+  if [[ $status == PASS ]]; then
+    record "$id" SURVIVED FAIL "test passed in $seconds s"
+  elif [[ $reason == "timed out after"* ]]; then
+    record "$id" TIMEOUT FAIL "$reason"
+  elif [[ $reason == error:* || $reason == TEST\ * ]]; then
+    record "$id" KILLED PASS "$reason"
+  else
+    record "$id" UNREAD FAIL "$reason"
+  fi
+}
+
+prove() {
+  local id=$1 dir=$2 config=$3
+  local log=$dir/eqy.log
+  # The original units sit beside the mutated copy
+  mkdir -p "$dir/gold"
+  cp -r rtl dv "$dir/gold/"
+  (cd "$dir" && eqy -f -j 1 -d eqy "$config" > eqy.log 2>&1)
+  if grep -qE 'DONE \(PASS, rc=0\)' "$log"; then
+    record "$id" PROVED PASS "equal to the original ($config)"
+  elif grep -qE 'partitions not equivalent' "$log"; then
+    record "$id" DIFFERS FAIL "equivalence checker found a difference, see $log"
+  else
+    record "$id" UNDECIDED FAIL "no proof, see $log"
+  fi
+}
+
 run_one() {
   local id=$1
-  local row file line op old new test dir result reason
+  local row file line old new test dir found
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ file line op old new test <<< "$row"
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
+  if [[ -z $row ]]; then
+    record "$id" UNREAD FAIL "no row $id in $table"
+    return
+  fi
+  IFS=$'\t' read -r _ file line _ old new test <<< "$row"
+
+  if [[ $test == waived* ]]; then
+    record "$id" WAIVED PASS "${test#waived}"
+    return
+  fi
+
   cp -r rtl dv sw "$dir/"
 
   # The line may have moved since the draw: find its text once in the file
   if [[ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]]; then
-    line=$(grep -nxF -- "$old" "$dir/$file" | cut -d: -f1)
-    if [[ $(wc -w <<< "$line") -ne 1 ]]; then
-      printf '%s\tGONE\tline not found once in %s\n' "$id" "$file" > "$dir/result"
+    found=$(grep -nxF -- "$old" "$dir/$file" | cut -d: -f1)
+    if [[ $(wc -w <<< "$found") -ne 1 ]]; then
+      record "$id" GONE FAIL "line not found once in $file"
       return
     fi
+    line=$found
   fi
-  OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEW}\n" }' "$dir/$file"
+  NEW="$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEW}\n" }' "$dir/$file"
 
-  printf '%s\n' "$test" > "$dir/list.txt"
-  (cd "$dir" && JOBS=1 TEST_LIST=list.txt KNOWN_ISSUES=/dev/null TEST_OUT=build/run \
-    TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} dv/run_tests.sh verilator > run.log 2>&1)
-
-  reason=$(grep -E '^(FAIL|PASS) ' "$dir/run.log" | head -1)
-  if grep -q '^BUILD FAILED' "$dir/run.log"; then
-    result=NOBUILD
-  elif grep -qE 'timed out after' "$dir/run.log"; then
-    result=TIMEOUT
-  elif grep -qE '^0 passed, 1 failed' "$dir/run.log"; then
-    result=KILLED
-  elif grep -qE '^1 passed, 0 failed' "$dir/run.log"; then
-    result=SURVIVED
+  if [[ $test == eqy\ * ]]; then
+    prove "$id" "$dir" "${test#eqy }"
   else
-    result=UNREAD
+    simulate "$id" "$dir" "$test"
   fi
-  printf '%s\t%s\t%s\n' "$id" "$result" "$reason" > "$dir/result"
 }
 
-export -f run_one
-export table out root
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+run_limited() {
+  local id=$1
+  local rc
+  timeout -k 10 "$ROW_TIMEOUT" bash -c 'run_one "$0"' "$id"
+  rc=$?
+  if [[ $rc -eq 124 || $rc -eq 137 ]]; then
+    record "$id" TIMEOUT FAIL "row passed the ${ROW_TIMEOUT} s limit"
+  elif [[ ! -f $out/$id/result ]]; then
+    record "$id" UNREAD FAIL "row ended with status $rc and no result"
+  fi
+  cut -f1-4 "$out/$id/result" | tr '\t' ' '
+}
+
+export -f record simulate prove run_one run_limited
+export table out
+
+# -----------------------------------------------------------------------------
+# Rows in parallel
+# -----------------------------------------------------------------------------
+start=$(date +%s)
+printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} bash -c 'run_limited "$0"' {}
 
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-killed=0
-other=0
 : > "$out/results.tsv"
 for id in "${ids[@]}"; do
   if [[ -f $out/$id/result ]]; then
     cat "$out/$id/result" >> "$out/results.tsv"
   else
-    printf '%s\tUNREAD\tno result\n' "$id" >> "$out/results.tsv"
+    printf '%s\tUNREAD\tFAIL\tno result\n' "$id" >> "$out/results.tsv"
   fi
 done
+
+waived=$(awk -F'\t' '$2 == "WAIVED"' "$out/results.tsv" | wc -l)
+if ((waived > WAIVER_LIMIT)); then
+  echo "mutants: $waived waived rows, at most $WAIVER_LIMIT are allowed"
+  awk -F'\t' -v OFS='\t' '$2 == "WAIVED" { $3 = "FAIL" } { print }' "$out/results.tsv" \
+    > "$out/results.tmp" && mv "$out/results.tmp" "$out/results.tsv"
+fi
+
+echo "mutant results in $(($(date +%s) - start)) s on $jobs jobs:"
 column -t -s $'\t' "$out/results.tsv"
-killed=$(awk -F'\t' '$2 == "KILLED"' "$out/results.tsv" | wc -l)
-other=$(awk -F'\t' '$2 != "KILLED"' "$out/results.tsv" | wc -l)
-echo "mutants: $killed killed, $other not killed"
+for kind in KILLED PROVED WAIVED SURVIVED NOBUILD TIMEOUT GONE DIFFERS UNDECIDED UNREAD; do
+  count=$(awk -F'\t' -v k="$kind" '$2 == k' "$out/results.tsv" | wc -l)
+  ((count > 0)) && printf '  %-9s %d\n' "$kind" "$count"
+done
+passed=$(awk -F'\t' '$3 == "PASS"' "$out/results.tsv" | wc -l)
+failed=$(awk -F'\t' '$3 != "PASS"' "$out/results.tsv" | wc -l)
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
