@@ -122,17 +122,18 @@ pnr-layout-%: pnr-synth-%
 	  || { tail -n 40 $(PNR_DIR)/$*/flow.log; echo "pnr $*: layout flow failed"; exit 1; }
 	@python3 syn/pnr/figures.py $*=$(PNR_DIR)/$*/flow/reports/asap7/$*/base || true
 
-# eqcheck runs in the real folder, with its inputs one folder below
+# eqcheck runs in the real folder, with its inputs one folder below. The
+# macros are boxes of both designs, so their Liberty file stays out.
 pnr-eq-%:
 	@rm -rf $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/eq/in
 	@cd $(PNR_DIR)/$*/eq/in && cp $(abspath $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v) net.v \
 	  && cp -r $(abspath $(PNR_DIR)/$*/synth/stages) stages \
-	  && for lib in $(EQ_LIBS) $(foreach m,$(PNR_MACROS_$*),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib); do \
+	  && for lib in $(EQ_LIBS); do \
 	       name=$$(basename $$lib .gz); \
 	       if [[ $$lib == *.gz ]]; then gzip -dc $$lib > $$name; else cp $$lib $$name; fi; done
 	gatesyn ref --top $(PNR_TOP_$*) $(if $(PNR_UNIT_$*),,-G TRACKER_EN=$(PNR_TRACKER_$*)) \
 	  $(PNR_MACROS_$*:%=--blackbox %) --findings $(PNR_DIR)/$*/eq/in/findings.txt \
-	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(PNR_F_$*) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
+	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(PNR_F_$*) $(if $(PNR_MACROS_$*),$(MACRO_MODELS)) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/eq/ref.log; echo "pnr $*: reference not written"; exit 1; }
 	@cd $(PNR_DIR)/$*/eq && { \
 	  echo "input_paths:"; \
@@ -151,7 +152,7 @@ pnr-eq-%:
 	  echo "report_json: eq_report.json"; \
 	  } > job.yaml
 	@echo "pnr $*: eqcheck, log in $(PNR_DIR)/$*/eq/eq.log"
-	@cd $(PNR_DIR)/$*/eq && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
+	@cd $(PNR_DIR)/$*/eq && status=0 && { eqcheck --config job.yaml > eq.log 2>&1 || status=$$?; }; \
 	  tail -n 5 eq.log; \
 	  if [[ $$status -eq 0 ]]; then echo "pnr $*: routed netlist equal to the RTL"; \
 	  else echo "pnr $*: equivalence not proved (exit $$status)"; exit 1; fi
@@ -183,16 +184,16 @@ gate-netlist:
 
 gate-test: gate-netlist
 	@echo "gate-test: $(GATE_TEST) seed $(GATE_SEED) on the base netlist, log in $(GATE_DIR)/test.log"
-	@$(POPPY_GATE) -f dv/gate/gate.f --top crn_tb --seed $(GATE_SEED) \
-	  +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) > $(GATE_DIR)/test.log 2>&1; status=$$?; \
+	@status=0; $(POPPY_GATE) -f dv/gate/gate.f --top crn_tb --seed $(GATE_SEED) \
+	  +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) > $(GATE_DIR)/test.log 2>&1 || status=$$?; \
 	  grep -E '^TEST ' $(GATE_DIR)/test.log || true; \
 	  if [[ $$status -eq 0 ]] && grep -q '^TEST $(GATE_TEST) PASSED' $(GATE_DIR)/test.log; then \
 	    echo "gate-test: passed"; else tail -n 20 $(GATE_DIR)/test.log; echo "gate-test: FAILED"; exit 1; fi
 
 gate-xstart: gate-netlist
 	@echo "gate-xstart: base netlist from X, log in $(GATE_DIR)/xstart.log"
-	@$(POPPY_GATE) -f dv/gate/xstart.f --top crn_xstart_tb --seed 1 \
-	  > $(GATE_DIR)/xstart.log 2>&1; status=$$?; \
+	@status=0; $(POPPY_GATE) -f dv/gate/xstart.f --top crn_xstart_tb --seed 1 \
+	  > $(GATE_DIR)/xstart.log 2>&1 || status=$$?; \
 	  if [[ $$status -eq 0 ]] && grep -q '^TEST xstart PASSED' $(GATE_DIR)/xstart.log; then \
 	    echo "gate-xstart: every control output known after reset"; \
 	  else tail -n 20 $(GATE_DIR)/xstart.log; echo "gate-xstart: FAILED"; exit 1; fi
