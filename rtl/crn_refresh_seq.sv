@@ -32,21 +32,21 @@ module crn_refresh_seq
   // ---------------------------------------------------------------------------
   // Set choice
   // ---------------------------------------------------------------------------
-  // Smallest key wins. Keys are rotated so that a tie goes to the first set at
-  // or after the pointer, then reduced by a two-level tree.
+  // Smallest key wins, and a tie goes to the first set at or after the
+  // pointer. Each key takes the set's distance from the pointer as its low
+  // bits, so the keys need no rotation on the late pointer and no two are
+  // equal. A two-level tree reduces them.
   function automatic logic [SET_WIDTH-1:0] pick_set(input keys_t key,
                                                     input logic [SET_WIDTH-1:0] first);
-    logic [REFRESH_SETS-1:0][KEY_WIDTH-1:0] rot;
+    logic [REFRESH_SETS-1:0][KEY_WIDTH+SET_WIDTH-1:0] order;
     logic [SET_WIDTH-1:0] left;
     logic [SET_WIDTH-1:0] right;
-    logic [SET_WIDTH-1:0] win;
-    for (int i = 0; i < REFRESH_SETS; i++) begin
-      rot[i] = key[first+SET_WIDTH'(i)];
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      order[s] = {key[s], SET_WIDTH'(s) - first};
     end
-    left  = (rot[1] < rot[0]) ? SET_WIDTH'(1) : SET_WIDTH'(0);
-    right = (rot[3] < rot[2]) ? SET_WIDTH'(3) : SET_WIDTH'(2);
-    win   = (rot[right] < rot[left]) ? right : left;
-    return first + win;
+    left  = (order[1] < order[0]) ? SET_WIDTH'(1) : SET_WIDTH'(0);
+    right = (order[3] < order[2]) ? SET_WIDTH'(3) : SET_WIDTH'(2);
+    return (order[right] < order[left]) ? right : left;
   endfunction
 
   function automatic logic [COUNT_WIDTH-1:0] count_pending(input logic [BANKS-1:0] banks,
