@@ -7,35 +7,35 @@ module crn_xstart_tb;
   localparam int RESET_CYCLES_DEFAULT = 4;
   localparam int RUN_CYCLES = 64;
 
-  logic          clk;
-  logic          rst_n;
-  logic [  1:0]  act_valid;
-  logic [  3:0]  act_rank;
-  logic [  9:0]  act_bank;
-  logic [ 35:0]  act_row;
-  logic [127:0]  pending_banks;
-  logic          req_valid;
-  logic          req_ready;
-  logic          req_urgent;
-  logic [  2:0]  req_cmd;
-  logic [  1:0]  req_rank;
-  logic [ 31:0]  req_banks;
-  logic [ 17:0]  req_row;
-  logic [127:0]  blocked;
-  logic [  3:0]  rate_2x;
-  logic [  3:0]  sr_req;
-  logic [  3:0]  sr_ack;
-  logic          psel;
-  logic          penable;
-  logic          pwrite;
-  logic [ 11:0]  paddr;
-  logic [ 31:0]  pwdata;
-  logic [  3:0]  pstrb;
-  logic [  2:0]  pprot;
-  logic [ 31:0]  prdata;
-  logic          pready;
-  logic          pslverr;
-  logic          irq;
+  logic         clk;
+  logic         rst_n;
+  logic [  1:0] act_valid;
+  logic [  3:0] act_rank;
+  logic [  9:0] act_bank;
+  logic [ 35:0] act_row;
+  logic [127:0] pending_banks;
+  logic         req_valid;
+  logic         req_ready;
+  logic         req_urgent;
+  logic [  2:0] req_cmd;
+  logic [  1:0] req_rank;
+  logic [ 31:0] req_banks;
+  logic [ 17:0] req_row;
+  logic [127:0] blocked;
+  logic [  3:0] rate_2x;
+  logic [  3:0] sr_req;
+  logic [  3:0] sr_ack;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [ 11:0] paddr;
+  logic [ 31:0] pwdata;
+  logic [  3:0] pstrb;
+  logic [  2:0] pprot;
+  logic [ 31:0] prdata;
+  logic         pready;
+  logic         pslverr;
+  logic         irq;
 
   crn_rfm_engine u_dut (
       .clk          (clk),
@@ -104,8 +104,9 @@ module crn_xstart_tb;
   task automatic check_known(input int cycle);
     if ($isunknown({req_valid, blocked, sr_ack, pready, pslverr, irq})) begin
       errors++;
-      $display("cycle %0d: unknown control output: req_valid %b sr_ack %b pready %b pslverr %b irq %b blocked %h",
-               cycle, req_valid, sr_ack, pready, pslverr, irq, blocked);
+      $display(
+          "cycle %0d: unknown control output: req_valid %b sr_ack %b pready %b pslverr %b irq %b blocked %h",
+          cycle, req_valid, sr_ack, pready, pslverr, irq, blocked);
     end
   endtask
 
