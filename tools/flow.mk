@@ -120,7 +120,7 @@ pnr-layout-%: pnr-synth-%
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/netlist.v) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 40 $(PNR_DIR)/$*/flow.log; echo "pnr $*: layout flow failed"; exit 1; }
-	@python3 syn/pnr/figures.py $*=$(PNR_DIR)/$*/flow/reports/asap7/$*/base || true
+	@echo "pnr $*: layout done, judged by make pnr-report"
 
 # eqcheck runs in the real folder, with its inputs one folder below. The
 # macros are boxes of both designs, so their Liberty file stays out.
