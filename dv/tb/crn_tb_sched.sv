@@ -267,6 +267,8 @@ module crn_tb_sched
         end
       end
     end
+    // The hammered bank's queue follows hammer_left alone, so other demand on
+    // that bank is dropped: traffic without a hammer is TRAFFIC_RANDOM
     if (traffic == TRAFFIC_HAMMER) begin
       queue[hammer_bank] = (hammer_left > 0) ? 1 : 0;
     end

@@ -482,8 +482,7 @@ module crn_tb_tests_acc
       else f = rank * BANKS + g * SETS + set;
       if ((banks.size() < 3) || (rnd(2) == 0)) banks.push_back(f);
     end
-    sched_mode(TRAFFIC_HAMMER, 4'(1 << rank), 0, READY_WITHHOLD, URGENT_RANDOM);
-    crn_tb.u_sched.hammer_left <= 0;
+    sched_mode(TRAFFIC_RANDOM, 4'(1 << rank), 0, READY_WITHHOLD, URGENT_RANDOM);
     start(cfg, 4'(1 << rank));
     cause_en    = 1'b1;
     rfm_need_en = 1'b1;
@@ -621,8 +620,7 @@ module crn_tb_tests_acc
     cfg.trfm_ab = 30;
     cfg.trfm_sb = 20;
     rank = rnd(RANKS);
-    sched_mode(TRAFFIC_HAMMER, 4'(1 << rank), 0, READY_WITHHOLD, URGENT_RANDOM);
-    crn_tb.u_sched.hammer_left <= 0;
+    sched_mode(TRAFFIC_RANDOM, 4'(1 << rank), 0, READY_WITHHOLD, URGENT_RANDOM);
     start(cfg, 4'(1 << rank));
     cause_en = 1'b1;
     for (int k = 0; k < cases; k++) begin
@@ -674,7 +672,20 @@ module crn_tb_tests_acc
       ) < mmt_of(
           rank
       )) begin
-        if (now() > limit) crn_tb.fail("probe ACTs did not reach the ceiling");
+        if (now() > limit) begin
+          crn_tb.fail($sformatf(
+                      "probe ACTs to rank %0d bank %0d did not reach the ceiling %0d (count %0d, queue %0d)",
+                      rank,
+                      f % BANKS,
+                      mmt_of(
+                          rank
+                      ),
+                      raa_of(
+                          f
+                      ),
+                      crn_tb.u_sched.queue[f]
+                      ));
+        end
         @(posedge crn_tb.clk);
       end
       demand(f, 0);
@@ -806,8 +817,7 @@ module crn_tb_tests_acc
     cfg.ref_dec = 48;
     // Non-urgent requests are withheld and urgent ones taken in their 48th
     // cycle, so no window opens within 48 cycles of a port with no urgent request
-    sched_mode(TRAFFIC_HAMMER, 4'b0011, 0, READY_WITHHOLD, URGENT_EXACT);
-    crn_tb.u_sched.hammer_left <= 0;
+    sched_mode(TRAFFIC_RANDOM, 4'b0011, 0, READY_WITHHOLD, URGENT_EXACT);
     start(cfg, 4'b0011);
     cause_en = 1'b1;
     cyc(3000);
@@ -914,8 +924,7 @@ module crn_tb_tests_acc
     logic [31:0] d;
     crn_tb.watchdog_limit = 260_000;
     cfg = cfg_reset();
-    sched_mode(TRAFFIC_HAMMER, 4'b0011, 150, READY_WITHHOLD, URGENT_RANDOM);
-    crn_tb.u_sched.hammer_left     <= 0;
+    sched_mode(TRAFFIC_RANDOM, 4'b0011, 150, READY_WITHHOLD, URGENT_RANDOM);
     crn_tb.u_sched.burst_permille  <= 0;
     crn_tb.u_sched.accept_permille <= 500;
     start(cfg, 4'b0011);

@@ -116,8 +116,6 @@ signed-off timing result.
 Each line gives the issue and its reason. Tests that fail for a listed reason
 stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
 
-- `raa_dec_meets_act` seed 2 fails: a count probe gives up after 3,000 cycles
-  under forced per-bank refresh. The cause has not been analysed.
 - `refresh_pullin_zero` (refresh unit testbench) fails by design of the
   specification change: it drives PULLIN_MAX = 0, which the register unit now
   refuses, because settling from a balance of 1 ends at -3.
