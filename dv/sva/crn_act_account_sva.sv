@@ -2,7 +2,6 @@
 // crn_act_account_sva.sv : activation accounting checker
 // =============================================================================
 
-// Model integers use only their low bits
 /* verilator lint_off UNUSEDSIGNAL */
 module crn_act_account_sva
   import crn_pkg::*;
@@ -25,219 +24,212 @@ module crn_act_account_sva
   localparam int RAA_LIMIT = (1 << RAA_WIDTH) - 1;
   localparam int VRR_HEADROOM = 1;
   localparam int GAP_WIDTH = $clog2(TRK_ACT_SPACING + 1);
+  localparam int FLAT_WIDTH = RANK_WIDTH + BANK_WIDTH;
 
   localparam logic [GAP_WIDTH-1:0] GAP_FULL = GAP_WIDTH'(TRK_ACT_SPACING);
+
+  // Counts with room for two ACTs and a VRR above saturation. Unsigned, so
+  // that no compare needs a sign.
+  typedef logic [RAA_WIDTH+1:0] wide_t;
+
+  localparam wide_t RAA_LIMIT_W = wide_t'(RAA_LIMIT);
 
   // Clear an excuse only well below the ceiling with no VRR in flight
   localparam int CLEAR_MARGIN = 3;
 
   // ---------------------------------------------------------------------------
-  // Reference terms
+  // Per-rank terms
   // ---------------------------------------------------------------------------
-  int                     ceiling        [  NUM_RANKS];
-  int                     ceiling_held   [  NUM_RANKS];
-  logic [  NUM_RANKS-1:0] held;
-  int                     acts           [TOTAL_BANKS];
-  int                     expect_count   [TOTAL_BANKS];
-  logic [TOTAL_BANKS-1:0] expect_ceiling;
-  logic [TOTAL_BANKS-1:0] expect_vrr_ok;
-  logic [TOTAL_BANKS-1:0] vrr_now;
-  logic [TOTAL_BANKS-1:0] vrr_waiting;
-  logic [TOTAL_BANKS-1:0] dec_with_act;
-  logic [TOTAL_BANKS-1:0] saturated;
+  wide_t                ceiling      [NUM_RANKS];
+  wide_t                ceiling_held [NUM_RANKS];
+  wide_t                imt_held     [NUM_RANKS];
+  wide_t                ref_lowered  [NUM_RANKS];
+  wide_t                rfm_lowered  [NUM_RANKS];
+  logic [NUM_RANKS-1:0] held;
+  logic [NUM_RANKS-1:0] act_off;
+  logic                 past_valid_q;
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      ceiling[r] = int'(cfg.active[r].raa_mmt);
-      held[r]    = (rank.state[r] == RANK_DISABLED) || (rank.state[r] == RANK_OPENING);
-    end
-
-    for (int b = 0; b < TOTAL_BANKS; b++) begin
-      acts[b] = 0;
-    end
-    for (int lane = 0; lane < ACT_LANES; lane++) begin
-      if (act.valid[lane]) begin
-        acts[int'(act.rank[lane])*BANKS+int'(act.bank[lane])] += 1;
-      end
-    end
-
-    for (int b = 0; b < TOTAL_BANKS; b++) begin
-      automatic int r = b / BANKS;
-      automatic int bank = b % BANKS;
-      automatic int lowered = 0;
-      automatic int value;
-      automatic int reserve;
-
-      vrr_now[b]     = 1'b0;
-      vrr_waiting[b] = 1'b0;
-      if (issue.ev_valid && (int'(issue.ev_rank) == r) && issue.ev_banks[bank]) begin
-        case (issue.ev_cmd)
-          CMD_REFAB, CMD_REFSB: lowered = int'(cfg.active[r].ref_dec);
-          CMD_RFMAB, CMD_RFMSB: lowered = int'(cfg.active[r].rfm_dec);
-          CMD_VRR:              vrr_now[b] = 1'b1;
-          default:              lowered = 0;
-        endcase
-      end
-      if (issue.req_valid && (issue.req_cmd == CMD_VRR) && (int'(issue.req_rank) == r) &&
-          issue.req_banks[bank]) begin
-        vrr_waiting[b] = 1'b1;
-      end
-      reserve = vrr_waiting[b] ? 1 : 0;
-
-      value   = int'(count_q[b]) - lowered;
-      if (value < 0) begin
-        value = 0;
-      end
-      dec_with_act[b] = (lowered > int'(count_q[b])) && (acts[b] > 0);
-      value = value + acts[b] + (vrr_now[b] ? 1 : 0);
-      saturated[b] = value > RAA_LIMIT;
-      if (value > RAA_LIMIT) begin
-        value = RAA_LIMIT;
-      end
-      if (held[r]) begin
-        value = ceiling[r];
-      end
-      expect_count[b] = value;
-      expect_ceiling[b] = held[r] || (value + reserve >= ceiling[r]);
-      expect_vrr_ok[b]  = int'(count_q[b]) + (vrr_now[b] ? 1 : 0) + reserve + VRR_HEADROOM <
-                          ceiling[r];
+      ceiling[r]     = wide_t'(cfg.active[r].raa_mmt);
+      ref_lowered[r] = wide_t'(cfg.active[r].ref_dec);
+      rfm_lowered[r] = wide_t'(cfg.active[r].rfm_dec);
+      held[r]        = (rank.state[r] == RANK_DISABLED) || (rank.state[r] == RANK_OPENING);
+      act_off[r]     = (rank.state[r] == RANK_DISABLED) || (rank.state[r] == RANK_SELF_REFRESH);
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Lane rule breaks
-  // ---------------------------------------------------------------------------
-  // An ACT that breaks a lane rule may legally raise a count at the ceiling,
-  // and a VRR already on its way can then add one more. The excuse lasts
-  // until the count is well below the ceiling with no VRR in flight.
-  logic [  GAP_WIDTH-1:0] gap_q        [TOTAL_BANKS];
-  logic [TOTAL_BANKS-1:0] rule_break;
-  logic [TOTAL_BANKS-1:0] excused_q;
-  logic [TOTAL_BANKS-1:0] act_seen;
-  logic                   past_valid_q;
-
-  always_comb begin
-    rule_break = '0;
-    act_seen   = '0;
-    for (int lane = 0; lane < ACT_LANES; lane++) begin
-      if (act.valid[lane]) begin
-        automatic int   b = int'(act.rank[lane]) * BANKS + int'(act.bank[lane]);
-        automatic logic broken;
-
-        broken = block.blocked[b] || (gap_q[b] < GAP_FULL) || act_seen[b] ||
-                 (rank.state[act.rank[lane]] == RANK_DISABLED) ||
-                 (rank.state[act.rank[lane]] == RANK_SELF_REFRESH);
-        for (int other = 0; other < lane; other++) begin
-          if (act.valid[other] && (act.rank[other] == act.rank[lane])) begin
-            broken = 1'b1;
-          end
-        end
-        rule_break[b] = rule_break[b] || broken;
-        act_seen[b]   = 1'b1;
-      end
+  // The RFM candidate is built from flags registered against the previous
+  // cycle's thresholds, and the ceiling of a lowered RAA_MMT reaches the mask
+  // one cycle after the commit loads.
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      imt_held[r]     <= wide_t'(cfg.active[r].raa_imt);
+      ceiling_held[r] <= ceiling[r];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int b = 0; b < TOTAL_BANKS; b++) begin
-        gap_q[b] <= GAP_FULL;
-      end
-      excused_q    <= '0;
       past_valid_q <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
-      for (int b = 0; b < TOTAL_BANKS; b++) begin
-        automatic int r = b / BANKS;
-        if (act_seen[b]) begin
-          gap_q[b] <= GAP_WIDTH'(1'b1);
-        end else if (gap_q[b] < GAP_FULL) begin
-          gap_q[b] <= gap_q[b] + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane and issue decode
+  // ---------------------------------------------------------------------------
+  logic [FLAT_WIDTH-1:0] flat      [ACT_LANES];
+  logic                  same_rank;
+  logic                  ev_ref;
+  logic                  ev_rfm;
+  logic                  ev_vrr;
+  logic                  req_vrr;
+
+  always_comb begin
+    for (int lane = 0; lane < ACT_LANES; lane++) begin
+      flat[lane] = {act.rank[lane], act.bank[lane]};
+    end
+    same_rank = act.valid[0] && act.valid[1] && (act.rank[0] == act.rank[1]);
+    ev_ref    = issue.ev_valid && ((issue.ev_cmd == CMD_REFAB) || (issue.ev_cmd == CMD_REFSB));
+    ev_rfm    = issue.ev_valid && ((issue.ev_cmd == CMD_RFMAB) || (issue.ev_cmd == CMD_RFMSB));
+    ev_vrr    = issue.ev_valid && (issue.ev_cmd == CMD_VRR);
+    req_vrr   = issue.req_valid && (issue.req_cmd == CMD_VRR);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-bank reference and counter assertions
+  // ---------------------------------------------------------------------------
+  // Rank and bank of each generate block are constants, so the per-cycle work
+  // holds no division and no loop.
+  for (genvar b = 0; b < TOTAL_BANKS; b++) begin : g_bank
+    localparam int R = b / BANKS;
+    localparam int BANK = b % BANKS;
+    localparam logic [FLAT_WIDTH-1:0] FLAT = FLAT_WIDTH'(b);
+
+    logic                 hit0;
+    logic                 hit1;
+    logic                 ev_here;
+    wide_t                count;
+    wide_t                acts;
+    wide_t                lowered;
+    wide_t                floored;
+    wide_t                raised;
+    wide_t                expect_count;
+    logic                 vrr_now;
+    logic                 vrr_waiting;
+    logic                 expect_ceiling;
+    logic                 expect_vrr_ok;
+    logic                 dec_with_act;
+    logic                 saturated;
+    logic                 rule_break;
+    logic [GAP_WIDTH-1:0] gap_q;
+    logic                 excused_q;
+    wide_t                expect_q;
+    logic [RAA_WIDTH-1:0] count_before_q;
+    logic                 at_ceiling_q;
+    wide_t                acts_q;
+    logic                 vrr_q;
+
+    // Reference count: decrement first, floored at zero, then ACTs and VRR
+    always_comb begin
+      hit0        = act.valid[0] && (flat[0] == FLAT);
+      hit1        = act.valid[1] && (flat[1] == FLAT);
+      acts        = wide_t'(hit0) + wide_t'(hit1);
+      count       = wide_t'(count_q[b]);
+      ev_here     = (issue.ev_rank == RANK_WIDTH'(R)) && issue.ev_banks[BANK];
+      vrr_now     = ev_vrr && ev_here;
+      vrr_waiting = req_vrr && (issue.req_rank == RANK_WIDTH'(R)) && issue.req_banks[BANK];
+      if (ev_ref && ev_here) begin
+        lowered = ref_lowered[R];
+      end else if (ev_rfm && ev_here) begin
+        lowered = rfm_lowered[R];
+      end else begin
+        lowered = '0;
+      end
+
+      floored      = (lowered > count) ? '0 : count - lowered;
+      dec_with_act = (lowered > count) && (acts != '0);
+      raised       = floored + acts + wide_t'(vrr_now);
+      saturated    = raised > RAA_LIMIT_W;
+      if (held[R]) begin
+        expect_count = ceiling[R];
+      end else if (saturated) begin
+        expect_count = RAA_LIMIT_W;
+      end else begin
+        expect_count = raised;
+      end
+      expect_ceiling = held[R] || (expect_count + wide_t'(vrr_waiting) >= ceiling[R]);
+      expect_vrr_ok  = count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
+                       ceiling[R];
+
+      // An ACT that breaks a lane rule may legally raise a count at the
+      // ceiling, and a VRR already on its way can then add one more
+      rule_break = (hit0 || hit1) && (block.blocked[b] || (gap_q < GAP_FULL) || act_off[R]);
+      rule_break = rule_break || (hit1 && (hit0 || same_rank));
+    end
+
+    // The excuse lasts until the count is well below the ceiling with no VRR
+    // in flight
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        gap_q     <= GAP_FULL;
+        excused_q <= 1'b0;
+      end else begin
+        if (hit0 || hit1) begin
+          gap_q <= GAP_WIDTH'(1'b1);
+        end else if (gap_q < GAP_FULL) begin
+          gap_q <= gap_q + 1'b1;
         end
-        if (rule_break[b]) begin
-          excused_q[b] <= 1'b1;
-        end else if ((int'(count_q[b]) + CLEAR_MARGIN <= ceiling[r]) && !vrr_now[b] &&
-                     !vrr_waiting[b]) begin
-          excused_q[b] <= 1'b0;
+        if (rule_break) begin
+          excused_q <= 1'b1;
+        end else if ((count + wide_t'(CLEAR_MARGIN) <= ceiling[R]) && !vrr_now && !vrr_waiting) begin
+          excused_q <= 1'b0;
         end
       end
     end
-  end
 
-  // ---------------------------------------------------------------------------
-  // Thresholds of the previous cycle
-  // ---------------------------------------------------------------------------
-  // The RFM candidate is built from flags registered against the previous
-  // cycle's thresholds, and the ceiling of a lowered RAA_MMT reaches the mask
-  // one cycle after the commit loads.
-  int imt_held[NUM_RANKS];
-
-  always_ff @(posedge clk) begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      imt_held[r]     <= int'(cfg.active[r].raa_imt);
-      ceiling_held[r] <= ceiling[r];
+    // Previous-cycle views
+    always_ff @(posedge clk) begin
+      expect_q       <= expect_count;
+      count_before_q <= count_q[b];
+      acts_q         <= acts;
+      vrr_q          <= vrr_now;
+      at_ceiling_q   <= past_valid_q && !held[R] && !rule_break && !excused_q &&
+                        (count >= ceiling[R]) && (count >= ceiling_held[R]);
     end
-  end
 
-  // ---------------------------------------------------------------------------
-  // Previous-cycle views
-  // ---------------------------------------------------------------------------
-  int                     expect_q      [TOTAL_BANKS];
-  logic [  RAA_WIDTH-1:0] count_before_q[TOTAL_BANKS];
-  logic [TOTAL_BANKS-1:0] at_ceiling_q;
-  int                     acts_q        [TOTAL_BANKS];
-  logic [TOTAL_BANKS-1:0] vrr_q;
-
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < TOTAL_BANKS; b++) begin
-      automatic int r = b / BANKS;
-      expect_q[b] <= expect_count[b];
-      count_before_q[b] <= count_q[b];
-      acts_q[b] <= acts[b];
-      vrr_q[b] <= vrr_now[b];
-      at_ceiling_q[b]   <= past_valid_q && !held[r] && !rule_break[b] && !excused_q[b] &&
-                           (int'(count_q[b]) >= ceiling[r]) &&
-                           (int'(count_q[b]) >= ceiling_held[r]);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Counter assertions
-  // ---------------------------------------------------------------------------
-  for (genvar b = 0; b < TOTAL_BANKS; b++) begin : g_bank
-    localparam int R = b / BANKS;
-
-    // Decrement first, floored at zero, then ACTs and VRR, saturating
     a_count_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid_q |-> int'(count_q[b]) == expect_q[b]);
+      past_valid_q |-> count == expect_q);
 
     a_ceiling_next :
     assert property (@(posedge clk) disable iff (!rst_n)
-      block.ceiling_next[b] == expect_ceiling[b]);
+      block.ceiling_next[b] == expect_ceiling);
 
     a_vrr_ok :
-    assert property (@(posedge clk) disable iff (!rst_n) vrr_ok[b] == expect_vrr_ok[b]);
+    assert property (@(posedge clk) disable iff (!rst_n) vrr_ok[b] == expect_vrr_ok);
 
     // Nothing but a rule-breaking ACT raises a count at the ceiling in force
     a_no_raise :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (past_valid_q && at_ceiling_q[b]) |-> (count_q[b] <= count_before_q[b]))
+      (past_valid_q && at_ceiling_q) |-> (count_q[b] <= count_before_q))
     else
       $error(
           "bank %0d raised at the ceiling from %0d to %0d, ACTs %0d, VRR %0b",
           b,
-          count_before_q[b],
+          count_before_q,
           count_q[b],
-          acts_q[b],
-          vrr_q[b]
+          acts_q,
+          vrr_q
       );
 
     c_dec_with_act :
-    cover property (@(posedge clk) disable iff (!rst_n) dec_with_act[b] && !held[R]);
+    cover property (@(posedge clk) disable iff (!rst_n) dec_with_act && !held[R]);
 
     c_saturated :
-    cover property (@(posedge clk) disable iff (!rst_n) saturated[b] && !held[R]);
+    cover property (@(posedge clk) disable iff (!rst_n) saturated && !held[R]);
   end
 
   // ---------------------------------------------------------------------------
@@ -252,9 +244,8 @@ module crn_act_account_sva
 
     always_comb begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        automatic int count = int'(count_q[r*BANKS+bank]);
-        at_ceiling[bank] = count >= ceiling_held[r];
-        needs_rfm[bank]  = (count >= imt_held[r]) || at_ceiling[bank];
+        at_ceiling[bank] = wide_t'(count_q[r*BANKS+bank]) >= ceiling_held[r];
+        needs_rfm[bank]  = (wide_t'(count_q[r*BANKS+bank]) >= imt_held[r]) || at_ceiling[bank];
       end
       all_bank = cfg.active[r].rfm_all_bank && !cfg.active[r].ref_per_bank;
       covered  = cand.banks[r];

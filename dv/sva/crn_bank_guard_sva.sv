@@ -52,10 +52,12 @@ module crn_bank_guard_sva
       end
     end else begin
       now_q <= now_q + 1'b1;
-      for (int b = 0; b < TOTAL_BANKS; b++) begin
-        if (hs && (req_rank == RANK_WIDTH'(b / BANKS)) && req_banks[b%BANKS]
-            && (now_q + STAMP_WIDTH'(length) - 1 > end_q[b])) begin
-          end_q[b] <= now_q + STAMP_WIDTH'(length) - 1;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (hs && (req_rank == RANK_WIDTH'(r)) && req_banks[bank]
+              && (now_q + STAMP_WIDTH'(length) - 1 > end_q[r*BANKS+bank])) begin
+            end_q[r*BANKS+bank] <= now_q + STAMP_WIDTH'(length) - 1;
+          end
         end
       end
     end
@@ -92,9 +94,12 @@ module crn_bank_guard_sva
   // A lone command on a closed bank blocks it for exactly the W-1 cycles
   // after the handshake.
   for (genvar b = 0; b < TOTAL_BANKS; b++) begin : g_lone
+    localparam int R = b / BANKS;
+    localparam int BANK = b % BANKS;
+
     a_lone_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-      hs && (req_rank == RANK_WIDTH'(b / BANKS)) && req_banks[b%BANKS] && !open_now[b]
+      hs && (req_rank == RANK_WIDTH'(R)) && req_banks[BANK] && !open_now[b]
       |=> window[b] && blocked[b]);
   end
 
