@@ -20,6 +20,8 @@ UNIT_DIR=${UNIT_DIR:-dv/unit}
 TEST_LIST=${TEST_LIST:-dv/tests/list.txt}
 KNOWN_ISSUES=${KNOWN_ISSUES:-dv/tests/known_issues.txt}
 LINT_WAIVERS=${LINT_WAIVERS:-rtl/lint_waivers.vlt}
+TB_CONTROLS=${TB_CONTROLS:-dv/tb/crn_tb.vlt}
+TB_MAKE=${TB_MAKE:-dv/tb/crn_tb_opt.mk}
 JOBS=${JOBS:-$(nproc)}
 TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
@@ -37,13 +39,15 @@ RESULT_PATTERN='^TEST [^ ]+ (PASSED|FAILED)'
 # DIR TEST SEED", the same as the two functions below.
 verilator_build() {
   local dir=$1 top=$2 tracker_en=$3 filelist=$4
-  local params=()
+  local params=() tb_options=()
   [[ $tracker_en != - ]] && params=(-GTRACKER_EN="$tracker_en")
+  # The top-level testbench compiles its test classes apart (crn_tb_opt.mk)
+  [[ $top == "$TB_TOP" ]] && tb_options=("$TB_CONTROLS" -MAKEFLAGS "-f $ROOT/$TB_MAKE")
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
     -j "$JOBS" -Mdir "$dir/obj" -o sim \
     --top-module "$top" "${params[@]}" \
-    "$LINT_WAIVERS" -f "$filelist"
+    "$LINT_WAIVERS" "${tb_options[@]}" -f "$filelist"
 }
 
 verilator_run() {

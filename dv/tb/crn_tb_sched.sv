@@ -40,6 +40,16 @@ module crn_tb_sched
   int                     inject_bank;
   int                     inject_row;
 
+  // Lanes set by a test at a clock edge, in place of the model's own, for as
+  // long as drive_en is set. Setting them at the edge, not forcing the ports
+  // in mid-cycle, keeps the design to one evaluation per cycle.
+  bit                     drive_en;
+  logic            [ 1:0] drive_valid;
+  logic            [ 1:0] [ 1:0] drive_rank;
+  logic            [ 1:0] [ 4:0] drive_bank;
+  logic            [ 1:0] [17:0] drive_row;
+  bit                     drive_injected;
+
   // ---------------------------------------------------------------------------
   // Queues and bank state
   // ---------------------------------------------------------------------------
@@ -109,6 +119,13 @@ module crn_tb_sched
       act_row[0]   = 18'(inject_row);
     end
     act_injected = inject_now;
+    if (drive_en) begin
+      act_valid    = drive_valid;
+      act_rank     = drive_rank;
+      act_bank     = drive_bank;
+      act_row      = drive_row;
+      act_injected = drive_injected;
+    end
   end
 
   function automatic int rand_below(input int n);
@@ -141,6 +158,12 @@ module crn_tb_sched
     inject_rank       = 0;
     inject_bank       = 0;
     inject_row        = 0;
+    drive_en          = 1'b0;
+    drive_valid       = '0;
+    drive_rank        = '0;
+    drive_bank        = '0;
+    drive_row         = '0;
+    drive_injected    = 1'b0;
     withhold_left     = 0;
     accept_q          = 1'b1;
     urgent_count      = 0;
@@ -254,7 +277,7 @@ module crn_tb_sched
 
     // Arrivals
     for (int b = 0; b < FLAT_BANKS; b++) begin
-      if (!rank_mask[b/BANKS] || (traffic == TRAFFIC_IDLE)) queue[b] = 0;
+      if (!rank_mask[b>>$clog2(BANKS)] || (traffic == TRAFFIC_IDLE)) queue[b] = 0;
       else if (traffic == TRAFFIC_SATURATED) queue[b] = 1000;
     end
     if ((traffic == TRAFFIC_RANDOM || traffic == TRAFFIC_HAMMER) && (rank_mask != 0)) begin

@@ -131,7 +131,7 @@ module crn_tb_tests_acc
       end
     end
     for (int f = 0; f < FLAT_BANKS; f++) begin
-      c_rank  = f / BANKS;
+      c_rank  = f >> $clog2(BANKS);
       c_floor = mmt_of(c_rank);
       if (mmt_prev[c_rank] < c_floor) c_floor = mmt_prev[c_rank];
       ceil_hit[f] = crn_tb.rst_n && !act_break[f] && (raa_of(f) >= c_floor) &&
@@ -255,7 +255,7 @@ module crn_tb_tests_acc
       // A bank with queued ACTs that one more ACT would take past the
       // ceiling is blocked
       for (int f = 0; f < FLAT_BANKS; f++) begin
-        k_rank = f / BANKS;
+        k_rank = f >> $clog2(BANKS);
         if ((crn_tb.u_sched.queue[f] > 0) && (crn_tb.u_model.state[k_rank] == S_ACTIVE) && (raa_of(
                 f
             ) + 1 > mmt_of(
@@ -289,7 +289,7 @@ module crn_tb_tests_acc
               (crn_tb.u_model.last_load[r] < crn_tb.cycle - 2);
         end
         for (int f = 0; f < FLAT_BANKS; f++) begin
-          k_rank = f / BANKS;
+          k_rank = f >> $clog2(BANKS);
           if (k_quiet_rank[k_rank] && crn_tb.blocked[f] && !crn_tb.u_chk.win_open(
                   f
               ) && !((dm_state == 2) && (f == dm_bank))) begin
@@ -712,25 +712,23 @@ module crn_tb_tests_acc
   // act_errors
   // ---------------------------------------------------------------------------
   // Lanes are driven here for one cycle with the scheduler model idle, then
-  // held low for one more cycle before release, because a released variable
-  // keeps its forced value until its driver runs again.
+  // held low for one more cycle before the model takes them back. Called at
+  // a clock edge, the ACT is on the lanes in the cycle that follows, and a
+  // call right after another leaves one cycle free between them.
   task automatic drive_acts(input logic [1:0] valid, input int f0, input int row0, input int f1,
                             input int row1, input bit injected);
-    @(negedge crn_tb.clk);
-    force crn_tb.act_valid = valid;
-    force crn_tb.act_rank = {2'(f1 / BANKS), 2'(f0 / BANKS)};
-    force crn_tb.act_bank = {5'(f1 % BANKS), 5'(f0 % BANKS)};
-    force crn_tb.act_row = {18'(row1), 18'(row0)};
-    force crn_tb.act_injected = injected;
-    @(negedge crn_tb.clk);
-    force crn_tb.act_valid = 2'b00;
-    force crn_tb.act_injected = 1'b0;
-    @(negedge crn_tb.clk);
-    release crn_tb.act_valid;
-    release crn_tb.act_rank;
-    release crn_tb.act_bank;
-    release crn_tb.act_row;
-    release crn_tb.act_injected;
+    if (crn_tb.u_sched.drive_en) @(posedge crn_tb.clk);
+    crn_tb.u_sched.drive_en       <= 1'b1;
+    crn_tb.u_sched.drive_valid    <= valid;
+    crn_tb.u_sched.drive_rank     <= {2'(f1 / BANKS), 2'(f0 / BANKS)};
+    crn_tb.u_sched.drive_bank     <= {5'(f1 % BANKS), 5'(f0 % BANKS)};
+    crn_tb.u_sched.drive_row      <= {18'(row1), 18'(row0)};
+    crn_tb.u_sched.drive_injected <= injected;
+    @(posedge crn_tb.clk);
+    crn_tb.u_sched.drive_valid    <= 2'b00;
+    crn_tb.u_sched.drive_injected <= 1'b0;
+    @(posedge crn_tb.clk);
+    crn_tb.u_sched.drive_en <= 1'b0;
   endtask
 
   function automatic logic [31:0] capture_word(input int lane, input int f, input int row);
