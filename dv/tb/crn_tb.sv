@@ -128,6 +128,7 @@ module crn_tb
   // ---------------------------------------------------------------------------
   crn_tb_apb u_apb (
       .clk    (clk),
+      .rst_n  (rst_n),
       .psel   (psel),
       .penable(penable),
       .pwrite (pwrite),

@@ -2,8 +2,11 @@
 // crn_tb_apb.sv : APB4 requester bus-functional model
 // =============================================================================
 
-module crn_tb_apb (
+module crn_tb_apb
+  import crn_tb_pkg::*;
+(
     input  logic        clk,
+    input  logic        rst_n,
     output logic        psel,
     output logic        penable,
     output logic        pwrite,
@@ -31,6 +34,25 @@ module crn_tb_apb (
   bit          r_err;
   int          last_wait_states;
 
+  // ---------------------------------------------------------------------------
+  // Register sweep after reset
+  // ---------------------------------------------------------------------------
+  // Every readable register is read once after each reset, the first setup
+  // phase in the first cycle after it, and the reference model compares each
+  // word in full. A request already posted goes first. A reset during the
+  // sweep drops the transfer under way and starts the sweep again.
+  localparam int SWEEP_LEN = 38;
+
+  logic [11:0] sweep_addr     [SWEEP_LEN];
+  bit          sweep_due;
+  bit          sweep_active;
+  int          sweeps_done;
+  int          sweep_reads;
+
+  // Two transfers never meet at one edge: the simulator orders the updates of
+  // one variable within a time step by their place in the code, not by time
+  time         last_end;
+
   initial begin
     psel             = 1'b0;
     penable          = 1'b0;
@@ -41,43 +63,107 @@ module crn_tb_apb (
     pprot            = '0;
     busy             = 1'b0;
     last_wait_states = 0;
+    sweep_due        = 1'b0;
+    sweep_active     = 1'b0;
+    sweeps_done      = 0;
+    sweep_reads      = 0;
+    last_end         = 0;
+
+    // Status first, then the shadow set
+    sweep_addr[0] = A_CTRL;
+    sweep_addr[1] = A_RANK_EN;
+    sweep_addr[2] = A_IRQ_EN;
+    sweep_addr[3] = A_ERR_STATUS;
+    for (int r = 0; r < RANKS; r++) begin
+      sweep_addr[4+4*r] = A_RANK_STATUS + 12'(r * RANK_STRIDE);
+      sweep_addr[5+4*r] = A_REF_COUNT + 12'(r * RANK_STRIDE);
+      sweep_addr[6+4*r] = A_RFM_COUNT + 12'(r * RANK_STRIDE);
+      sweep_addr[7+4*r] = A_VRR_COUNT + 12'(r * RANK_STRIDE);
+    end
+    for (int e = 0; e < NUM_ERRORS; e++) sweep_addr[20+e] = A_ERR_CAPTURE + 12'(4 * e);
+    sweep_addr[26] = A_BUILD;
+    sweep_addr[27] = A_ID;
+    for (int k = 0; k < 10; k++) sweep_addr[28+k] = A_TREFI + 12'(4 * k);
   end
+
+  always @(posedge rst_n) sweep_due = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Bus sequence
   // ---------------------------------------------------------------------------
-  initial begin : server
+  // Only clock edges and the slot wake the sequence, never the falling edge,
+  // so the design is evaluated once per cycle.
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, input bit drop_in_reset,
+                          output logic [31:0] rdata, output bit err, output bit dropped);
     int waits;
+    if ($time == last_end) @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= write ? wdata : 32'h0;
+    pstrb   <= write ? strb : 4'h0;
+    pprot   <= 3'(addr[2:0]);
+    dropped = 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    waits = 0;
     forever begin
-      @(negedge clk);
+      @(posedge clk);
+      if (pready) break;
+      if (drop_in_reset && !rst_n) begin
+        dropped = 1'b1;
+        break;
+      end
+      waits++;
+      if (waits > 16) begin
+        crn_tb.fail($sformatf("APB access to 0x%03h got no pready", addr));
+        break;
+      end
+    end
+    rdata            = prdata;
+    err              = pslverr;
+    last_wait_states = waits;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    last_end = $time;
+  endtask
+
+  task automatic sweep();
+    logic [31:0] rdata;
+    bit          err;
+    bit          dropped;
+    sweep_active = 1'b1;
+    for (int k = 0; k < SWEEP_LEN; k++) begin
+      transfer(1'b0, sweep_addr[k], 32'h0, 4'h0, 1'b1, rdata, err, dropped);
+      if (dropped) break;
+      if (err) crn_tb.fail($sformatf("APB read 0x%03h after reset refused", sweep_addr[k]));
+      sweep_reads++;
+    end
+    sweep_active = 1'b0;
+    if (!dropped) sweeps_done++;
+  endtask
+
+  initial begin : server
+    logic [31:0] rdata;
+    bit          err;
+    bit          dropped;
+    forever begin
+      wait (busy || sweep_due);
       if (busy) begin
         @(posedge clk);
-        psel    <= 1'b1;
-        penable <= 1'b0;
-        pwrite  <= q_write;
-        paddr   <= q_addr;
-        pwdata  <= q_write ? q_wdata : 32'h0;
-        pstrb   <= q_write ? q_strb : 4'h0;
-        pprot   <= 3'(q_addr[2:0]);
-        @(posedge clk);
-        penable <= 1'b1;
-        waits = 0;
-        forever begin
-          @(posedge clk);
-          if (pready) break;
-          waits++;
-          if (waits > 16) begin
-            crn_tb.fail($sformatf("APB access to 0x%03h got no pready", q_addr));
-            break;
-          end
-        end
-        r_data           = prdata;
-        r_err            = pslverr;
-        last_wait_states = waits;
-        psel    <= 1'b0;
-        penable <= 1'b0;
-        pwrite  <= 1'b0;
-        busy = 1'b0;
+        transfer(q_write, q_addr, q_wdata, q_strb, 1'b0, rdata, err, dropped);
+        r_data = rdata;
+        r_err  = err;
+        busy   = 1'b0;
+      end else begin
+        // A sweep starts in the cycle after the reset, or at once after the
+        // request that was waiting then
+        if (!rst_n) wait (rst_n);
+        sweep_due = 1'b0;
+        sweep();
       end
     end
   end

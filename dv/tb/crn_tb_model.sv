@@ -119,6 +119,16 @@ module crn_tb_model
   bit          read_active;
 
   // ---------------------------------------------------------------------------
+  // Exact state from reset
+  // ---------------------------------------------------------------------------
+  // A rank that has stayed DISABLED since reset and an error not raised since
+  // reset hold their reset values, so reads of them are compared in full
+  logic [ 3:0] fresh;
+  logic [ 5:0] err_quiet;
+  bit          sweep_read;
+  int          sweep_checks;
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
   function automatic bit credit_state(input int st);
@@ -160,8 +170,12 @@ module crn_tb_model
   // Initial state of the testbench side
   // ---------------------------------------------------------------------------
   initial begin
-    reg_checks  = 0;
-    read_active = 1'b0;
+    reg_checks   = 0;
+    read_active  = 1'b0;
+    sweep_read   = 1'b0;
+    sweep_checks = 0;
+    fresh        = '1;
+    err_quiet    = '1;
     max_raa     = 0;
     for (int r = 0; r < RANKS; r++) begin
       owed_checks[r]  = 0;
@@ -240,6 +254,9 @@ module crn_tb_model
       late_q      <= 1'b0;
       act_raised_q <= '0;
       read_active <= 1'b0;
+      sweep_read  <= 1'b0;
+      fresh       <= '1;
+      err_quiet   <= '1;
       for (int e = 0; e < NUM_ERRORS; e++) capture[e] <= '0;
       for (int r = 0; r < RANKS; r++) begin
         active[r] <= cfg_reset();
@@ -336,6 +353,13 @@ module crn_tb_model
                     ));
           end
           reg_checks <= reg_checks + 1;
+          if (sweep_read) begin
+            if (exp_rmask != '1) begin
+              do_fail($sformatf("APB read 0x%03h after reset without a full expectation (mask 0x%08h)",
+                                paddr, exp_rmask));
+            end
+            sweep_checks <= sweep_checks + 1;
+          end
           for (int r = 0; r < RANKS; r++) begin
             if (exp_owed_valid[r] && (paddr == A_RANK_STATUS + 12'(r * RANK_STRIDE))) begin
               owed_checks[r] <= owed_checks[r] + 1;
@@ -493,6 +517,7 @@ module crn_tb_model
         endcase
         state[r]      <= state_n[r];
         prev_state[r] <= state[r];
+        if (state_n[r] != S_DISABLED) fresh[r] <= 1'b0;
         if (state_n[r] != state[r]) last_state_chg[r] <= cycle;
 
         // sr_ack rises with the entry to SELF_REFRESH and
@@ -659,6 +684,7 @@ module crn_tb_model
       end
       for (int e = 0; e < NUM_ERRORS; e++) capture[e] <= cap_n[e];
       err <= (err & ~clr) | raised;
+      err_quiet <= err_quiet & ~raised;
       if (raised != 0 || clr != 0) last_err_event <= cycle;
       irq_exp <= |(err & irq_en);
       if (irq !== irq_exp) do_fail($sformatf("irq %0d expected %0d", irq, irq_exp));
@@ -669,6 +695,7 @@ module crn_tb_model
       if (psel && !penable) begin
         s = cycle;
         read_active <= !pwrite && addr_mapped(paddr);
+        sweep_read  <= !pwrite && crn_tb.u_apb.sweep_active;
         exp_rmask   <= '1;
         exp_rdata   <= '0;
         for (int r = 0; r < RANKS; r++) exp_owed_valid[r] <= 1'b0;
@@ -678,7 +705,7 @@ module crn_tb_model
             tm = 32'hFFFF_FF0F;
             for (int r = 0; r < RANKS; r++) begin
               td[4+r] = pend[r];
-              if (last_load[r] < s - 2) tm[4+r] = 1'b1;
+              if ((last_load[r] < s - 2) || fresh[r]) tm[4+r] = 1'b1;
             end
             exp_rdata <= td;
             exp_rmask <= tm;
@@ -687,7 +714,7 @@ module crn_tb_model
           A_IRQ_EN:  exp_rdata <= {26'b0, irq_en};
           A_ERR_STATUS: begin
             exp_rdata <= {26'b0, err};
-            if (last_err_event >= s - 2) exp_rmask <= 32'hFFFF_FFC0;
+            if (last_err_event >= s - 2) exp_rmask <= 32'hFFFF_FFC0 | 32'(err_quiet);
           end
           A_BUILD:   exp_rdata <= {31'b0, TRACKER_EN};
           A_ID:      exp_rdata <= ID_VALUE;
@@ -697,6 +724,7 @@ module crn_tb_model
               te = (int'(paddr) - int'(A_ERR_CAPTURE)) / 4;
               exp_rdata <= capture[te];
               if ((te >= 4) || (last_err_event >= s - 2)) exp_rmask <= '0;
+              if (err_quiet[te]) exp_rmask <= '1;
             end else if (paddr >= A_RANK_STATUS) begin
               tr = (int'(paddr) - int'(A_RANK_STATUS)) / RANK_STRIDE;
               td = '0;
@@ -715,6 +743,7 @@ module crn_tb_model
                   if ((last_hs[tr] < s - 3) && (active[tr].ref_per_bank != 0)) tm[11:8] = 4'hF;
                   if (last_state_chg[tr] < s - 3) tm[14:12] = 3'h7;
                   if (last_load[tr] < s - 2) tm[16] = 1'b1;
+                  if (fresh[tr]) tm = '1;
                 end
                 5'h04: begin
                   td = 32'(ref_cnt[tr]);
@@ -739,6 +768,84 @@ module crn_tb_model
 
     sr_d1 <= rst_n ? sr_req : '0;
     sr_d2 <= rst_n ? sr_d1 : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request port and blocked mask from reset
+  // ---------------------------------------------------------------------------
+  // The outputs show a reset from the cycle after the first edge that samples
+  // it and keep it through the first cycle after it (7.4). A rank then stays
+  // DISABLED, OPENING or in SELF_REFRESH with every bank blocked until it is
+  // first ACTIVE, and it opens with every count at RAA_MMT (7.2), so each
+  // request to it is class 2 or 3, and urgent, until its first handshake.
+  bit         rst_q;
+  logic [3:0] cold;
+  logic [3:0] opening_round;
+  int         reset_port_checks;
+
+  initial begin
+    rst_q             = 1'b1;
+    cold              = '0;
+    opening_round     = '0;
+    reset_port_checks = 0;
+  end
+
+  always @(posedge clk) begin : reset_port
+    if (!rst_q) begin
+      if (req_valid !== 1'b0) do_fail("req_valid high in reset or in the first cycle after it");
+      if (blocked !== '1) do_fail("blocked not all ones in reset or in the first cycle after it");
+      if (pready !== 1'b0) do_fail("pready high in reset or in the first cycle after it");
+      if (!rst_n && (sr_ack !== '0)) do_fail("sr_ack high in reset");
+      if (!rst_n && (irq !== 1'b0)) do_fail("irq high in reset");
+      reset_port_checks <= reset_port_checks + 1;
+    end else begin
+      for (int r = 0; r < RANKS; r++) begin
+        if (cold[r] && (blocked[r*BANKS+:BANKS] !== '1)) begin
+          do_fail($sformatf(
+                  "rank %0d in state %0d since reset has unblocked banks %08h",
+                  r,
+                  state[r],
+                  ~blocked[r*BANKS+:BANKS]
+                  ));
+        end
+        if (opening_round[r] && req_valid && (int'(req_rank) == r)) begin
+          if (!req_urgent || !(cmd_is_ref(int'(req_cmd)) || cmd_is_rfm(int'(req_cmd)))) begin
+            do_fail($sformatf(
+                    "first request to rank %0d after reset is %s with urgent %0d",
+                    r,
+                    cmd_name(
+                        int'(req_cmd)
+                    ),
+                    req_urgent
+                    ));
+          end
+        end
+        if (cold[r] || opening_round[r]) reset_port_checks <= reset_port_checks + 1;
+      end
+    end
+
+    for (int r = 0; r < RANKS; r++) begin
+      if (!rst_n) begin
+        cold[r]          <= 1'b1;
+        opening_round[r] <= 1'b1;
+      end else begin
+        if (state[r] == S_ACTIVE) cold[r] <= 1'b0;
+        if (req_valid && req_ready && (int'(req_rank) == r)) opening_round[r] <= 1'b0;
+      end
+    end
+    rst_q <= rst_n;
+  end
+
+  // A test that passes has run both compares after each of its resets
+  final begin
+    if (!crn_tb.failed && crn_tb.finished) begin
+      $display("model: %0d register sweeps after reset, %0d reads compared in full, %0d port checks",
+               crn_tb.u_apb.sweeps_done, sweep_checks, reset_port_checks);
+      if ((crn_tb.u_apb.sweeps_done == 0) || (sweep_checks != crn_tb.u_apb.sweep_reads) ||
+          (reset_port_checks == 0)) begin
+        $error("model: register sweep or port compare after reset did not run");
+      end
+    end
   end
 
 endmodule
