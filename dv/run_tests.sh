@@ -229,9 +229,11 @@ make_filelist() {
     | awk 'NF && !seen[$0]++'
 }
 
-# Builds run side by side, and each build's tests join the run queue as soon
-# as that build ends, so short builds do not wait for long ones.
-start_build() {
+# Builds run one after another, each on JOBS compiler jobs, the top-level
+# builds first. Each build's tests join the run queue as soon as that build
+# ends, so they run while the next build compiles. Builds side by side, each
+# on JOBS jobs, overran their time limit on a loaded machine.
+run_build() {
   local build=$1
   local dir="$OUT/$(build_dir_name "$build")"
   local top tracker_en lists=() list key begin
@@ -276,8 +278,7 @@ start_build() {
     for key in "${tests[@]}"; do
       [[ ${key%% *} == "$build" ]] && printf '%s\n' "$key" >&3
     done
-  ) &
-  build_pids+=($!)
+  )
 }
 
 # -----------------------------------------------------------------------------
@@ -291,13 +292,9 @@ xargs -r -P "$JOBS" -L 1 "$SELF" --run-one "$SIM" "$OUT" < "$queue" &
 runner_pid=$!
 exec 3> "$queue"
 
-build_pids=()
 for build in $(printf '%s\n' "${!builds[@]}" | sort); do
-  start_build "$build"
+  run_build "$build"
 done
-if [[ ${#build_pids[@]} -gt 0 ]]; then
-  wait "${build_pids[@]}"
-fi
 exec 3>&-
 wait "$runner_pid"
 rm -f "$queue"
