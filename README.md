@@ -116,6 +116,14 @@ signed-off timing result.
 Each line gives the issue and its reason. Tests that fail for a listed reason
 stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
 
+- `reset_traffic` seed 2 of the tracker build fails: after an engine-only
+  reset in per-bank mode the engine starts with an empty round (interface
+  specification, section 7.2), while the DRAM's round still holds the sets
+  refreshed before the reset, and the rank checker sees set 1 of rank 0
+  refreshed twice in one round (cycle 161,226). The specification does not
+  say how an engine reset meets a partial round. The test passed before only
+  because of where its resets fell; the register sweep after each reset moved
+  the later commands.
 - `refresh_pullin_zero` (refresh unit testbench) fails by design of the
   specification change: it drives PULLIN_MAX = 0, which the register unit now
   refuses, because settling from a balance of 1 ends at -3.
