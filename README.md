@@ -63,9 +63,11 @@ and `dv/tests/long.txt`.
 ## 3. Builds and targets
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `test-long`
-and `formal` and ends with a line `N passed, N failed`. CI calls it through
-`.ci/run`, which installs the Debian packages it needs and checks that the
-tools are on the PATH. The base build is `rtl/base.f` and the tracker build is
+and `formal` and ends with a line `N passed, N failed`. CI runs the same
+targets through `.ci/run`, which installs the Debian packages it needs,
+checks that the tools are on the PATH, and starts `test-long` beside the other
+steps because it depends on none of them. Every step sizes its parallel jobs
+from `nproc`. The base build is `rtl/base.f` and the tracker build is
 `rtl/tracker.f` with `TRACKER_EN=1`. The register-file macro model for
 simulation is `dv/models/fakeregfile_32x46.sv`; synthesis maps the RAM wrapper
 onto the ASAP7 macro instead.
@@ -139,8 +141,16 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   is about 87,000, so the tracker protects only devices whose threshold is
   above it. The tests set the threshold from the bound for their own length.
 - The two 64 ms tests run in the team simulator only (`make test-long`, about
-  14 minutes each). The Verilator build of the full testbench runs at only a
-  few thousand cycles per second, too slow for 30,720,000 cycles.
+  14 minutes each). The Verilator build of the full testbench runs at about
+  6,900 cycles per second of CPU time (`make test`, busy_fraction_1x), so one
+  64 ms test of 30,720,000 cycles would take it about 75 minutes.
+- In Verilator the ACT-lane logic and the accounting and guard logic behind
+  it are evaluated at both clock edges. Test sequences write settings of the
+  scheduler model (ready mode, injected ACTs), so Verilator evaluates that
+  logic whenever a process resumes, including the clock process at the
+  falling edge. These functions took about a quarter of the run time in a
+  profile of busy_fraction_1x, so one evaluation per cycle would save about
+  an eighth.
 - The tracker keeps one ACT per rank per cycle: of two ACTs to one rank in one
   cycle (a protocol error) lane 1 is not entered into the table.
 - The scheduler model accepts a VRR only after its whole bank set has been
