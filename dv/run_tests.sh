@@ -20,6 +20,8 @@ UNIT_DIR=${UNIT_DIR:-dv/unit}
 TEST_LIST=${TEST_LIST:-dv/tests/list.txt}
 KNOWN_ISSUES=${KNOWN_ISSUES:-dv/tests/known_issues.txt}
 LINT_WAIVERS=${LINT_WAIVERS:-rtl/lint_waivers.vlt}
+TB_CONTROLS=${TB_CONTROLS:-dv/tb/crn_tb.vlt}
+TB_MAKE=${TB_MAKE:-dv/tb/crn_tb_opt.mk}
 JOBS=${JOBS:-$(nproc)}
 TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
@@ -43,13 +45,15 @@ RESULT_PATTERN='^TEST [^ ]+ (PASSED|FAILED)'
 # DIR TEST SEED", the same as the two functions below.
 verilator_build() {
   local dir=$1 top=$2 tracker_en=$3 filelist=$4
-  local params=()
+  local params=() tb_options=()
   [[ $tracker_en != - ]] && params=(-GTRACKER_EN="$tracker_en")
+  # The top-level testbench compiles its test classes apart (crn_tb_opt.mk)
+  [[ $top == "$TB_TOP" ]] && tb_options=("$TB_CONTROLS" -MAKEFLAGS "-f $ROOT/$TB_MAKE")
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
     -j "$JOBS" -Mdir "$dir/obj" -o sim \
     --top-module "$top" "${params[@]}" "${COVERAGE_FLAGS[@]}" \
-    "$LINT_WAIVERS" -f "$filelist"
+    "$LINT_WAIVERS" "${tb_options[@]}" -f "$filelist"
 }
 
 verilator_run() {
@@ -233,9 +237,11 @@ make_filelist() {
     | awk 'NF && !seen[$0]++'
 }
 
-# Builds run side by side, and each build's tests join the run queue as soon
-# as that build ends, so short builds do not wait for long ones.
-start_build() {
+# Builds run one after another, each on JOBS compiler jobs, the top-level
+# builds first. Each build's tests join the run queue as soon as that build
+# ends, so they run while the next build compiles. Builds side by side, each
+# on JOBS jobs, overran their time limit on a loaded machine.
+run_build() {
   local build=$1
   local dir="$OUT/$(build_dir_name "$build")"
   local top tracker_en lists=() list key begin
@@ -280,8 +286,7 @@ start_build() {
     for key in "${tests[@]}"; do
       [[ ${key%% *} == "$build" ]] && printf '%s\n' "$key" >&3
     done
-  ) &
-  build_pids+=($!)
+  )
 }
 
 # -----------------------------------------------------------------------------
@@ -295,13 +300,9 @@ xargs -r -P "$JOBS" -L 1 "$SELF" --run-one "$SIM" "$OUT" < "$queue" &
 runner_pid=$!
 exec 3> "$queue"
 
-build_pids=()
 for build in $(printf '%s\n' "${!builds[@]}" | sort); do
-  start_build "$build"
+  run_build "$build"
 done
-if [[ ${#build_pids[@]} -gt 0 ]]; then
-  wait "${build_pids[@]}"
-fi
 exec 3>&-
 wait "$runner_pid"
 rm -f "$queue"
