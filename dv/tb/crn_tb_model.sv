@@ -1089,6 +1089,7 @@ module crn_tb_model
   int   trk_state_q      [RANKS];
   cfg_t trk_cfg_q        [RANKS];
   int   trk_off_at       [RANKS];
+  int   trk_cfg_chg      [RANKS];
   bit   trk_off_allowed  [RANKS];
   bit   trk_off_held     [FLAT_BANKS];
   int   trk_unhold_checked;
@@ -1108,6 +1109,7 @@ module crn_tb_model
       trk_state_q[r]     = S_DISABLED;
       trk_cfg_q[r]       = cfg_reset();
       trk_off_at[r]      = -100;
+      trk_cfg_chg[r]     = -100;
       trk_off_allowed[r] = 1'b0;
     end
   end
@@ -1171,10 +1173,16 @@ module crn_tb_model
           trk_off_dropped += trk_victims[r][b].size();
         end
       end else if (active[r].trk_en != 0) begin
-        if (active[r].trk_period != trk_cfg_q[r].trk_period) trk_note(r, EV_PERIOD);
+        if (active[r].trk_period != trk_cfg_q[r].trk_period) begin
+          trk_note(r, EV_PERIOD);
+          trk_cfg_chg[r] = cycle;
+        end
         if ((active[r].blast_radius != trk_cfg_q[r].blast_radius) ||
             (active[r].row_max != trk_cfg_q[r].row_max))
+        begin
           trk_note(r, EV_RADIUS);
+          trk_cfg_chg[r] = cycle;
+        end
       end
 
       // Cycle L + 2: a bank held in L + 1 is no longer blocked by the tracker
@@ -1193,7 +1201,15 @@ module crn_tb_model
 
       // No VRR of a rank whose TRK_EN is 0, but the one loaded before
       if ((active[r].trk_en == 0) && req_valid && (int'(req_cmd) == C_VRR) && (int'(req_rank) == r)) begin
-        if (!trk_off_allowed[r]) do_fail($sformatf("VRR presented to rank %0d with TRK_EN 0", r));
+        if (!trk_off_allowed[r]) begin
+          do_fail($sformatf(
+                  "VRR bank mask %08h row %0d presented to rank %0d with TRK_EN 0 since cycle %0d",
+                  req_banks,
+                  req_row,
+                  r,
+                  trk_off_at[r]
+                  ));
+        end
         if (req_ready) trk_off_allowed[r] = 1'b0;
       end
       if (active[r].trk_en != 0) trk_off_allowed[r] = 1'b0;
@@ -1204,6 +1220,7 @@ module crn_tb_model
 
   int trk_f;
   int trk_b;
+  bit trk_urgent_q;
 
   always @(posedge clk) begin : trk_step
     if (TRACKER_EN) begin
@@ -1225,8 +1242,18 @@ module crn_tb_model
         for (int f = 0; f < FLAT_BANKS; f++) begin
           if (trk_hold_q[f] && !trk_inexact[f]) begin
             trk_hold_checked++;
-            if (!blocked[f]) do_fail($sformatf("rank %0d bank %0d held but not blocked", f / BANKS,
-                                               f % BANKS));
+            if (!blocked[f]) begin
+              do_fail($sformatf(
+                      "rank %0d bank %0d held but not blocked: period %0d, T %0d, victims %p of aggressor %0d, T and R last changed in cycle %0d",
+                      f / BANKS,
+                      f % BANKS,
+                      trk_period[f/BANKS][f%BANKS],
+                      active[f/BANKS].trk_period,
+                      trk_victims[f/BANKS][f%BANKS],
+                      trk_aggressor[f/BANKS][f%BANKS],
+                      trk_cfg_chg[f/BANKS]
+                      ));
+            end
           end
           trk_hold_q[f] <= trk_held[f/BANKS][f%BANKS] && (trk_victims[f/BANKS][f%BANKS].size() != 0);
           if (trk_held[f/BANKS][f%BANKS]) trk_hold_last[f] <= cycle;
@@ -1252,7 +1279,9 @@ module crn_tb_model
                       ));
             end
           end
-          if (req_urgent && !trk_inexact[trk_f]) begin
+          // Checked in the first urgent cycle, because a request that turned
+          // urgent while its rank was settling stays urgent after an abort
+          if (req_urgent && !trk_urgent_q && !trk_inexact[trk_f]) begin
             trk_urgent_checked++;
             if ((trk_hold_last[trk_f] < cycle - 3) && (last_settling[req_rank] < cycle - 3)) begin
               do_fail($sformatf(
@@ -1261,6 +1290,7 @@ module crn_tb_model
           end
         end
 
+        trk_urgent_q = req_valid && req_urgent && !req_ready;
         trk_ev_valid = req_valid && req_ready && (int'(req_cmd) == C_VRR);
         trk_ev_rank  = int'(req_rank);
         trk_ev_bank  = 0;

@@ -210,6 +210,10 @@ module crn_tb_rank_chk
     end
     rst_d <= rst_n;
 
+    // The engine's rounds start empty after its reset (section 7.2), while
+    // the DRAM keeps its rows
+    if (!rst_n) for (int k = 0; k < RANKS; k++) round_done[k] <= '0;
+
     // -------------------------------------------------------------------------
     // Handshake rules
     // -------------------------------------------------------------------------

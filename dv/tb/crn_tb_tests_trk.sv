@@ -459,7 +459,7 @@ module crn_tb_tests_trk
     // has been idle for tRC, but stops ACTs only to the VRR's own bank. The
     // other hot banks of that set are therefore paused while a VRR waits.
     vrr_set = -1;
-    if (crn_tb.req_valid && (int'(crn_tb.req_cmd) == C_VRR) && !hot_auto) begin
+    if (crn_tb.req_valid && (int'(crn_tb.req_cmd) == C_VRR) && !hot_auto && !mc_mode) begin
       for (int b = 0; b < BANKS; b++) begin
         if (crn_tb.req_banks[b]) vrr_set = int'(crn_tb.req_rank) * SETS + b % SETS;
       end
@@ -499,6 +499,7 @@ module crn_tb_tests_trk
     sp_fire         = 1'b0;
     sp_state        = 0;
     spacing_sva_off = 1'b0;
+    mc_mode         = 1'b0;
     dev_reset_seen  = 1'b0;
     hot_auto        = TRACKER_EN && !$test$plusargs("TRK_OFF");
     hot_started     = 1'b0;
@@ -1060,10 +1061,13 @@ module crn_tb_tests_trk
   // the bound of section 11.7 throughout.
   localparam logic [3:0] MC_RANKS = 4'b0011;
 
+  bit mc_mode;
+
   task automatic mc_start(input cfg_t c, input int watchdog);
     int hot[$];
     int kinds[4] = '{P_SINGLE, P_DOUBLE, P_MIX, P_EDGE};
     setup(c, watchdog);
+    mc_mode = 1'b1;
     clear_patterns();
     hot = '{1, 6, 11, 16, 22, 27, 32 + 2, 32 + 9, 32 + 15, 32 + 20, 32 + 28};
     for (int i = 0; i < hot.size(); i++) set_pattern(hot[i], kinds[i%4]);
@@ -1174,6 +1178,9 @@ module crn_tb_tests_trk
     $display("device model: restarted %0d times, new row pairs added %0d times", n_dev_restarts,
              n_dev_new_pairs);
     report_device(c);
+    // Without victim refresh the hot rows must pass the threshold, or the
+    // device check could not fail
+    if (max_plain_margin <= 0) crn_tb.fail("pattern too weak to exceed the threshold unmitigated");
     crn_tb.u_tests.finish(6'h0, MC_RANKS);
   endtask
 
@@ -1182,7 +1189,7 @@ module crn_tb_tests_trk
     c              = cfg_reset();
     c.trk_en       = 1;
     c.trk_period   = 32;
-    c.blast_radius = 3;
+    c.blast_radius = 2;
     return c;
   endfunction
 
@@ -1193,7 +1200,7 @@ module crn_tb_tests_trk
     mc_start(cfg, 320_000);
     for (int k = 0; k < 10; k++) begin
       r = k % 2;
-      cyc(2000 + rnd(3000));
+      cyc(4000 + rnd(6000));
       mc_wait(r, 1'b0, 20_000);
       crn_tb.u_tests.sr_req[r] <= 1'b1;
       case (rnd(3))
@@ -1224,7 +1231,7 @@ module crn_tb_tests_trk
     mc_start(cfg, 300_000);
     for (int k = 0; k < 6; k++) begin
       r = (k + 1) % 2;
-      cyc(2000 + rnd(3000));
+      cyc(6000 + rnd(6000));
       mc_wait(r, 1'b0, 20_000);
       crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS & ~4'(1 << r)});
       limit = now() + 10_000;
@@ -1247,7 +1254,7 @@ module crn_tb_tests_trk
     cfg = mc_cfg();
     mc_start(cfg, 300_000);
     for (int k = 0; k < 5; k++) begin
-      cyc(3000 + rnd(3000));
+      cyc(6000 + rnd(6000));
       mc_wait(rnd(2), 1'b0, 20_000);
       cfg.trk_en = 0;
       crn_tb.u_tests.wr(A_MODE, cfg_word(cfg, A_MODE));
@@ -1270,7 +1277,7 @@ module crn_tb_tests_trk
     cfg = mc_cfg();
     mc_start(cfg, 320_000);
     for (int k = 0; k < 6; k++) begin
-      cyc(3000 + rnd(3000));
+      cyc(6000 + rnd(6000));
       mc_wait(rnd(2), 1'b0, 20_000);
       cfg.trk_period = periods[k];
       crn_tb.u_tests.wr(A_TRK_CFG, cfg_word(cfg, A_TRK_CFG));
@@ -1290,7 +1297,7 @@ module crn_tb_tests_trk
     cfg = mc_cfg();
     mc_start(cfg, 320_000);
     for (int k = 0; k < 6; k++) begin
-      cyc(3000 + rnd(3000));
+      cyc(6000 + rnd(6000));
       mc_wait(rnd(2), 1'b1, 20_000);
       cfg.blast_radius = radii[k];
       crn_tb.u_tests.wr(A_TRK_CFG, cfg_word(cfg, A_TRK_CFG));

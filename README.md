@@ -100,6 +100,10 @@ target and test that produced it. Targets are the requirement figures.
 | ACT requests blocked by refresh, per-bank mode, random reads at 1x | at most 2 % | 1.46 % of 153,577 | `make test`, per_bank_reads |
 | cycles with every bank of an active per-bank rank blocked | none | none | `make test`, per_bank_reads, dr3_pb_backlog |
 | RAA count, one bank, every bank of a rank, and all ranks hammered at one ACT per 22 cycles | never above RAA_MMT | never above RAA_MMT | `make test`, rfm_hammer |
+| refresh-busy time, saturated all-bank, 1x, tracker build with hot rows | 4.49 % +/- 0.05 | 4.487 % to 4.488 % per rank, 30,917 VRRs in the run | `make test`, busy_fraction_1x (tracker) |
+| ACT requests blocked by refresh, per-bank mode, random reads at 1x, tracker build with hot rows | at most 2 % | 1.14 % of 237,603 | `make test`, per_bank_reads (tracker) |
+| cycles with every bank of an active per-bank rank blocked, tracker build, tracker blocks included | none | none | `make test`, per_bank_reads (tracker) |
+| RAA count, all ranks hammered, tracker build with hot rows | never above RAA_MMT | never above RAA_MMT (192) | `make test`, rfm_hammer_all (tracker) |
 | highest RAA count, R = 4 with RFM withheld (tracker build) | at most RAA_MMT (48) | 48 | `make test`, dr1_vrr_ceiling |
 | rows over the device threshold, 16 aggressors per bank with decoys | none | none | `make test`, hot_rows |
 | VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.85 % mean, 0.92 % worst bank | `make test`, vrr_overhead |
@@ -137,9 +141,17 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   few thousand cycles per second, too slow for 30,720,000 cycles.
 - The tracker keeps one ACT per rank per cycle: of two ACTs to one rank in one
   cycle (a protocol error) lane 1 is not entered into the table.
-- The scheduler model accepts a VRR only after its whole bank set has been
-  idle for tRC, so the tracker tests drive their own traffic around waiting
-  VRRs.
+- In the tracker build the top-level tests of the base build run with TRK_EN
+  set at the reset TRK_PERIOD and BLAST_RADIUS and three hot banks per rank
+  (`+TRK_OFF` turns this off). Under VRR overload the tracker can hold every
+  bank that refresh leaves free (section 11.3 of the interface
+  specification), so the rank checker counts cycles with every bank of a rank
+  blocked with the tracker's help and only `per_bank_reads` fails on them.
+- `trk_en_off` and `trk_period` (tracker build) fail until the RTL follows
+  section 11.8 of the interface specification: a VRR is still presented in
+  the second cycle after TRK_EN is cleared, and a mitigation deferred at a
+  period end is not made by the first activation after the pending one once
+  TRK_PERIOD has been raised.
 - Mutants (`make mutants`, deliberate test bugs on copies): of the 30 rows of
   `dv/mutants/table.tsv`, 24 were killed by their unit tests and 6 survived:
   m09 (`crn_vrr_gen` held-candidate switch) and five reset-value faults (m17,
