@@ -163,25 +163,38 @@ def figures(build, top, unit, files, excluded, out):
         if fields.get("t") in ("line", "branch") and fields.get("f") in files:
             points[location(fields)] = fields
 
+    # Interfaces and the package hold declarations and functions, which carry
+    # no points. A file with a process and no point was not elaborated.
     seen_files = {loc[0] for loc in points}
     for path in sorted(files - seen_files):
-        item(False, f"{build}: no coverage points of {path} in the data")
+        if re.search(r"\balways(_ff|_comb)?\b", Path(path).read_text()):
+            item(False, f"{build}: no coverage points of {path} in the data")
+        else:
+            print(f"{build}: {path} has no coverage points (no process), not counted")
 
     used = set()
     lines = defaultdict(bool)
     branches = {}
+    # An excluded line leaves out every point that starts on it, with the lines
+    # of its block, and its own line count
+    dropped = set()
+    for loc, fields in points.items():
+        if loc[1] in excluded.get(loc[0], {}):
+            used.add((loc[0], loc[1]))
+            dropped.update((loc[0], n) for n in source_lines(fields))
     for loc, fields in points.items():
         path, number = loc[0], loc[1]
         covered = hit[loc] > 0
-        spans = source_lines(fields) or {number}
-        skip = [n for n in spans | {number} if n in excluded.get(path, {})]
-        if skip:
-            used.update((path, n) for n in skip)
+        marks = excluded.get(path, {})
+        if number in marks:
             continue
         if fields.get("o") != "block":
             branches[loc] = covered
         for n in source_lines(fields):
-            lines[(path, n)] |= covered
+            if n in marks:
+                used.add((path, n))
+            elif (path, n) not in dropped:
+                lines[(path, n)] |= covered
 
     for path, marks in excluded.items():
         for n, (_, number) in marks.items():
