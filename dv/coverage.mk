@@ -6,9 +6,10 @@ COV_OUT        ?= $(BUILD_DIR)/tests/coverage
 COV_EXCLUSIONS ?= dv/coverage/exclusions.txt
 TEST_PLAN      ?= doc/test_plan.rst
 
-# A coverage build compiles more code than a plain one, so it gets longer
-# than the runner's default build time limit
+# A coverage build compiles more code than a plain one and its tests run
+# slower, so both get longer than the runner's default time limits
 COV_BUILD_TIMEOUT ?= 3600
+COV_TEST_TIMEOUT  ?= 1200
 
 .PHONY: coverage coverage-report
 
@@ -17,7 +18,7 @@ COV_BUILD_TIMEOUT ?= 3600
 coverage:
 	status=0; \
 	COVERAGE=1 TEST_OUT=$(COV_OUT) BUILD_TIMEOUT=$(COV_BUILD_TIMEOUT) \
-	  dv/run_tests.sh verilator || status=1; \
+	  TEST_TIMEOUT=$(COV_TEST_TIMEOUT) dv/run_tests.sh verilator || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 

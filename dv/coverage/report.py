@@ -139,6 +139,9 @@ def resolve(code_exclusions, root, build):
         if not source.is_file():
             item(False, f"exclusion line {number}: {path} not found")
             continue
+        if text == "*":
+            excluded[path]["*"] = (reason, number)
+            continue
         wanted = " ".join(text.split())
         hits = [i for i, line in enumerate(source.read_text().splitlines(), 1)
                 if wanted in " ".join(line.split())]
@@ -165,14 +168,17 @@ def figures(build, top, unit, files, excluded, out):
 
     # Interfaces and the package hold declarations and functions, which carry
     # no points. A file with a process and no point was not elaborated.
+    used = set()
     seen_files = {loc[0] for loc in points}
     for path in sorted(files - seen_files):
-        if re.search(r"\balways(_ff|_comb)?\b", Path(path).read_text()):
+        if "*" in excluded.get(path, {}):
+            used.add((path, "*"))
+            print(f"{build}: {path} has no coverage points, excluded: {excluded[path]['*'][0]}")
+        elif re.search(r"\balways(_ff|_comb)?\b", Path(path).read_text()):
             item(False, f"{build}: no coverage points of {path} in the data")
         else:
             print(f"{build}: {path} has no coverage points (no process), not counted")
 
-    used = set()
     lines = defaultdict(bool)
     branches = {}
     # An excluded line leaves out every point that starts on it, with the lines
@@ -186,6 +192,9 @@ def figures(build, top, unit, files, excluded, out):
         path, number = loc[0], loc[1]
         covered = hit[loc] > 0
         marks = excluded.get(path, {})
+        if "*" in marks:
+            used.add((path, "*"))
+            continue
         if number in marks:
             continue
         if fields.get("o") != "block":
