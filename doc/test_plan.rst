@@ -62,8 +62,10 @@ reason, and the report applies it.
 
 Each cover point is an SVA ``cover property`` in a checker module bound to the
 unit it observes. A point is hit when its property holds in at least one cycle
-of one test in the list. The test named in the tables below is the one written
-to reach the case. Other tests can hit the point too.
+of one test in the list. The test named in the tables below hit the point in
+the coverage run of section 5, as read from that test's own data file. Other
+tests can hit it too. A test of the tracker unit bench is named with the
+prefix "tracker unit".
 
 3. Cover points
 ===============
@@ -102,7 +104,7 @@ c_dr6_reset_in_window             first reset cycle with a window open          
 c_dr7_full_table_mitigation       periodic mitigation of a full table                                 vrr_overhead
 c_dr8_four_forced_pb              all four ranks forced at once in per-bank mode                      dr8_four_rank_2x
 c_dr9_trefi_3750                  slot earned at TREFI = 3,750.0                                      cov_trefi_3750
-c_dr10_spacing                    ACT closer than TRK_ACT_SPACING to the previous one of its bank     dr10_spacing_error
+c_dr10_spacing                    ACT closer than TRK_ACT_SPACING to the previous one of its bank     act_errors
 c_dr11_pb_pullin_refused          per-bank pull-in refused by the sets left in the round              dr11_idle_sr_pb
 c_dr12_above_ceiling              count of an ACTIVE rank above RAA_MMT after a commit                dr12_ceiling_commit
 c_rv1_refab_replaces_rfmab        waiting class-1 RFMab replaced by a forced REFab                    rv1_forced_replaces_rfm
@@ -158,7 +160,7 @@ c_issue_rfmab_1x_pb               RFMab at 1x, per-bank mode                    
 c_issue_rfmab_2x_pb               RFMab at 2x, per-bank mode                                          none, section 4
 c_issue_rfmsb_1x_ab               RFMsb at 1x, all-bank mode                                          rfm_hammer
 c_issue_rfmsb_2x_ab               RFMsb at 2x, all-bank mode                                          cov_rfm_rates
-c_issue_rfmsb_1x_pb               RFMsb at 1x, per-bank mode                                          cov_rfm_rates
+c_issue_rfmsb_1x_pb               RFMsb at 1x, per-bank mode                                          rfm_hammer
 c_issue_rfmsb_2x_pb               RFMsb at 2x, per-bank mode                                          cov_rfm_rates
 c_issue_vrr_1x_ab                 VRR at 1x, all-bank mode                                            hot_rows
 c_issue_vrr_2x_ab                 VRR at 2x, all-bank mode                                            cov_vrr_rates
@@ -178,7 +180,7 @@ Cover point                       Event                                         
 c_arb_new_load                    empty or handshaken register loads a new pick                       deadline_ab
 c_arb_urgent_replace              waiting class 0 or 1 request replaced by a class 2 or 3 pick        rv1_forced_replaces_rfm
 c_arb_promote                     waiting request turns urgent in place                               dr4_sr_withheld
-c_arb_replace_meets_hs            replacement meets the handshake of the waiting request              dr2_back_to_back
+c_arb_replace_meets_hs            replacement meets the handshake of the waiting request              counters
 c_urgent_late                     T_URGENT_MAX urgent cycles without handshake                        urgent_late
 c_err_act_blocked                 ACT_BLOCKED raised                                                  act_errors
 c_err_act_same_rank               ACT_SAME_RANK raised                                                act_errors
@@ -202,9 +204,9 @@ c_victim_clip_row0                mitigation of a row below the blast radius    
 c_victim_clip_row_max             mitigation of a row within the blast radius of ROW_MAX              hot_rows
 c_trk_normalize                   every count of a table at 32,768 or more                            normalize (long list)
 c_trk_tie_rotation                tie at the top resolved by the pointer past the lowest entry        hot_rows
-c_vrr_queue_full                  VRR queue at three, candidates withheld                             hot_rows
-c_vrr_cancel                      VRR update cancelled by a lane ACT to its bank                      hot_rows
-c_vrr_retry                       cancelled VRR update entered again                                  hot_rows
+c_vrr_queue_full                  VRR queue at three, candidates withheld                             vrr_overhead
+c_vrr_cancel                      VRR update cancelled by a lane ACT to its bank                      tracker unit random
+c_vrr_retry                       cancelled VRR update entered again                                  tracker unit random
 c_commit_boundary_waiting         pending commit loads at a round boundary while a command waits      reg_write_inflight
 ================================  ==================================================================  ========================
 
@@ -229,3 +231,31 @@ The arbiter's pick register can still hold a refresh candidate of the old mode
 in the cycle after such a commit, and the specification counts its slots in
 either mode (section 6.1). No test aims at that cycle, so the case is not
 covered.
+
+5. Results
+==========
+
+The figures below were measured by ``make coverage`` with JOBS=3 on this
+revision's test list, with the exclusions of ``dv/coverage/exclusions.txt``.
+
+=========================  ======  ================================  =================
+Figure                     Target  Measured                          Target
+=========================  ======  ================================  =================
+Base build, lines          90 %    100.0 % (782 of 782)              ``make coverage``
+Base build, branches       90 %    100.0 % (306 of 306)              ``make coverage``
+Tracker build, lines       90 %    99.5 % (1,034 of 1,039)           ``make coverage``
+Tracker build, branches    90 %    99.5 % (381 of 383)               ``make coverage``
+Cover points               all     70 of 71 hit, 2 unreachable       ``make coverage``
+=========================  ======  ================================  =================
+
+The cover point that was not hit is c_trk_normalize. Normalization needs about
+16 x 2\ :sup:`15` table updates of one bank, which the tracker unit bench's
+normalize test makes in 4,800,000 cycles. With coverage that bench ran at
+about 1,500 cycles per second, so the test is in the long list and the point
+stays open. The tracker build misses the OPENING to DISABLED transition of the
+credit timer, which only the base build's cov_rank_life reaches, and the
+normalization step of the table pipeline.
+
+The exclusions are the zero-length OPENING arm, the saturation of the balance
+at 127 and -128 and of a set's age at 63 in the credit timer, and the RAM
+wrapper in the tracker build, whose macro branch holds no process.
