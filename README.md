@@ -14,7 +14,8 @@ a per-bank blocked mask back to it. Registers sit on APB4.
 
 The interface, registers and every ordering rule are specified in
 `doc/interface.rst`. The hot-row tracker and its activation bound are described
-in `doc/tracker.rst`, and the design review in `doc/design_review.rst`.
+in `doc/tracker.rst`, the design review in `doc/design_review.rst`, and the
+test plan with its cover points in `doc/test_plan.rst`.
 
 ## 1. Block diagram
 
@@ -83,6 +84,8 @@ The make targets are listed below.
 | `make test-long` | the two 64 ms tests in the team simulator |
 | `make formal` | SymbiYosys proofs in `formal/`, then their concurrent SVA in the simulator |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy (not in CI yet) |
+| `make coverage` | the test list once, built with line and cover-point coverage, then the report of `doc/test_plan.rst` section 2 (not in CI yet) |
+| `make coverage-report` | the coverage report alone, on the data of an earlier `make coverage` (or of `COVERAGE=1 make test` with `COV_OUT=build/tests/verilator`) |
 
 The team tools and their versions are listed in `tools/README.rst`.
 
@@ -103,6 +106,9 @@ target and test that produced it. Targets are the requirement figures.
 | highest RAA count, R = 4 with RFM withheld (tracker build) | at most RAA_MMT (48) | 48 | `make test`, dr1_vrr_ceiling |
 | rows over the device threshold, 16 aggressors per bank with decoys | none | none | `make test`, hot_rows |
 | VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.85 % mean, 0.92 % worst bank | `make test`, vrr_overhead |
+| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (782 of 782), 100.0 % branches (306 of 306) | `make coverage` |
+| line and branch coverage of the RTL, tracker build | 90 % each | 99.5 % lines (1,034 of 1,039), 99.5 % branches (381 of 383) | `make coverage` |
+| cover points of `doc/test_plan.rst` | every point hit | 70 of 71 hit, 2 listed unreachable | `make coverage` |
 | setup slack at 480 MHz, base build, ASAP7 slow corner | >= 0 | +9.4 ps (estimate with layout wires), 38,613 cells | `make synth` |
 | setup slack at 480 MHz, tracker build | >= 0 | +43.2 ps (estimate with layout wires), 116,344 cells | `make synth` |
 
@@ -149,7 +155,19 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
 - The bounded-balance proof of the credit timer runs at a reduced TREFI
   (16.0 to 17.0 cycles); at full scale it did not finish. Per-bank mode,
   self-refresh and the URGENT_LATE timer are not in the proofs.
-- Not run yet: line and branch coverage, place and route (`make pnr`),
+- The cover point c_trk_normalize (every count of a table at 32,768 or more)
+  is not hit. It needs about 16 x 2^15 table updates of one bank. The
+  tracker unit bench's normalize test makes them in 4,800,000 cycles, which
+  with coverage took longer than the test limit, so it is in the long list and
+  has not been run. `make coverage` therefore fails on this one point.
+- dr10_spacing_error turns two tracker assertions off with `$assertoff` over
+  its error window. In Verilator no cover point of the block was counted over
+  that window, so the other assertions are probably off there too.
+- Exclusions from the coverage figures, each with its reason, are in
+  `dv/coverage/exclusions.txt`. The balance saturation at 127 in the credit
+  timer is reachable by a scheduler that breaks the urgent rule for over 100
+  slots, and the specification gives no value for it.
+- Not run yet: place and route (`make pnr`),
   equivalence of a routed netlist, a gate-level test and the start from X of
   the synthesized netlist. The per-landing CI took 33 minutes on a loaded
   machine, above its ten-minute aim, mainly because of the 64 ms tests.
