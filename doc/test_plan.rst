@@ -235,11 +235,13 @@ covered.
 5. Results
 ==========
 
-The figures below were measured by ``make coverage`` with JOBS=3 on this
-revision's test list, with the exclusions of ``dv/coverage/exclusions.txt``.
+The figures below were measured by ``make coverage`` with JOBS=3, with the
+exclusions of ``dv/coverage/exclusions.txt``. In that run cov_rfm_rates stopped
+at cycle 90,893 on a fault of the rank checker that has been fixed since, and
+the normalize test, then still in the main list, ran out of time.
 
 =========================  ======  ================================  =================
-Figure                     Target  Measured                          Target
+Figure                     Target  Measured                          Make target
 =========================  ======  ================================  =================
 Base build, lines          90 %    100.0 % (782 of 782)              ``make coverage``
 Base build, branches       90 %    100.0 % (306 of 306)              ``make coverage``
