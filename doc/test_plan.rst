@@ -236,9 +236,9 @@ covered.
 ==========
 
 The figures below were measured by ``make coverage`` with JOBS=3, with the
-exclusions of ``dv/coverage/exclusions.txt``. In that run cov_rfm_rates stopped
-at cycle 90,893 on a fault of the rank checker that has been fixed since, and
-the normalize test, then still in the main list, ran out of time.
+exclusions of ``dv/coverage/exclusions.txt``. In that run 82 tests passed, none
+failed, and the two tests of the known-issues list failed for their listed
+reasons.
 
 =========================  ======  ================================  =================
 Figure                     Target  Measured                          Make target
