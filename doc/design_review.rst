@@ -89,3 +89,18 @@ R5    VRR activations hammer the next rows out, and the tracker      high      T
 R6    A VRR waits at the port while an ACT takes its bank to the     high      A VRR in the output register reserves one count. The bank is       dr1_vrr_ceiling, accounting unit test
       ceiling, and its later handshake passes the ceiling.                     blocked at count + 1 >= RAA_MMT (section 5.4).
 ====  =============================================================  ========  =================================================================  ===========================================
+
+4. Later findings
+=================
+
+The accounting proof found the following case after the RTL was written. The
+fix rests on the register access rules of the interface specification (section 8.1).
+
+====  =============================================================  ========  =================================================================  ===========================================
+#     Failing case                                                   Severity  Fix                                                                Covered by
+====  =============================================================  ========  =================================================================  ===========================================
+L1    A VRR is eligible under a high RAA_MMT. A commit that loads    high      VRR eligibility also requires the count terms to be below the      raise task of the accounting proof,
+      in the cycle of the check or the next one installs a lower               shadow set's RAA_MMT. A load in those cycles installs that value,  account_shadow_vrr, accounting SVA
+      RAA_MMT at or below the count, and the VRR is counted at the             and none can follow until the VRR is counted (section 5.4).
+      ceiling.
+====  =============================================================  ========  =================================================================  ===========================================

@@ -294,11 +294,20 @@ checks.
 While a VRR to a bank is in the output register, one count of that bank is
 reserved: the bank is blocked if count + 1 is at or above RAA_MMT. A VRR
 candidate is eligible only while count, plus VRRs handshaken but not yet
-counted, plus the reservation, plus one, is below RAA_MMT. The extra one leaves
+counted, plus the reservation, plus one, is below both the RAA_MMT of the
+rank's active set and the RAA_MMT of the shadow set. The extra one leaves
 room for a legal ACT in the cycle between the eligibility check and the
 reservation reaching the mask, which TRK_ACT_SPACING limits to one ACT. The
 reservation is released when the VRR is counted or replaced. So a waiting VRR
 can never push a count past the ceiling.
+
+The shadow value is needed because a commit can load in the two cycles between
+the eligibility check and the output register, and it then installs the shadow
+set of the check's cycle (a register write completes at most every other
+cycle, and a shadow write is refused while a commit is pending). Once the VRR
+is in the output register the rank cannot load again until the VRR has been
+counted (section 8.1). The RAA_MMT in force when the VRR is counted is
+therefore never below the one that made it eligible.
 
 6. Refresh credit and deadline classes
 ======================================
@@ -642,6 +651,7 @@ Rate change and forced refresh                         the new rate is used for 
                                                        is issued as forced
 Commit request and round boundary                      the set loads at that boundary
 Shadow write and a pending commit                      the write is refused with PSLVERR
+VRR eligibility and a commit load                      eligibility takes the lower of the active and shadow RAA_MMT
 ``sr_req`` rise and forced refresh                     the refresh continues as part of settling
 ``sr_req`` fall before ``sr_ack``                      entry aborted, rank ACTIVE, balance kept
 Urgent replacement and handshake of the waiting        the waiting request is issued, the replacement is dropped

@@ -28,7 +28,7 @@ free000: read_slang --no-implicit-memories -G TRACKED=0 crn_pkg.sv crn_cfg_if.sv
 free127: read_slang --no-implicit-memories -G TRACKED=127 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 held000: read_slang --no-implicit-memories -G MMT_HELD=1 -G TRACKED=0 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 held127: read_slang --no-implicit-memories -G MMT_HELD=1 -G TRACKED=127 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
-raise: read_slang --no-implicit-memories -G SPEC_RAISE=1 -G TRACKED=45 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
+raise: read_slang --no-implicit-memories -G MMT_LOADED=1 -G SPEC_RAISE=1 -G TRACKED=45 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 cover: read_slang --no-implicit-memories -G TRACKED=45 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
 prep -top crn_act_account_formal
 

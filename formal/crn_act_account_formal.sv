@@ -6,6 +6,7 @@ module crn_act_account_formal
   import crn_pkg::*;
 #(
     parameter bit MMT_HELD   = 1'b0,
+    parameter bit MMT_LOADED = 1'b0,
     parameter bit SPEC_RAISE = 1'b0,
     parameter int TRACKED    = 0
 ) (
@@ -14,6 +15,10 @@ module crn_act_account_formal
     input logic [ NUM_RANKS-1:0][           2:0] rank_state,
     input logic [ NUM_RANKS-1:0][ RAA_WIDTH-1:0] raa_imt,
     input logic [ NUM_RANKS-1:0][ RAA_WIDTH-1:0] raa_mmt,
+    input logic [ RAA_WIDTH-1:0]                 shadow_mmt,
+    input logic                                  shadow_write,
+    input logic [ RAA_WIDTH-1:0]                 shadow_value,
+    input logic                                  commit,
     input logic [ NUM_RANKS-1:0][ RAA_WIDTH-1:0] ref_dec,
     input logic [ NUM_RANKS-1:0][ RAA_WIDTH-1:0] rfm_dec,
     input logic [ NUM_RANKS-1:0]                 ref_per_bank,
@@ -70,6 +75,7 @@ module crn_act_account_formal
   end
 
   assign cfg_bus.rank_en      = '1;
+  assign cfg_bus.shadow_mmt   = shadow_mmt;
   assign rank_bus.round_done  = '0;
   assign rank_bus.forced      = '0;
   assign rank_bus.window_open = '0;
@@ -83,7 +89,7 @@ module crn_act_account_formal
   crn_act_account u_account (
       .clk   (clk),
       .rst_n (rst_n),
-      .cfg   (cfg_bus.unit),
+      .cfg   (cfg_bus.account),
       .rank  (rank_bus.observer),
       .act   (act_bus.sink),
       .issue (issue_bus.sink),
@@ -173,6 +179,72 @@ module crn_act_account_formal
   // ---------------------------------------------------------------------------
   localparam logic [RANK_WIDTH-1:0] TRACK_RANK = RANK_WIDTH'(TRACKED / BANKS);
   localparam logic [BANK_WIDTH-1:0] TRACK_BANK = BANK_WIDTH'(TRACKED % BANKS);
+
+  // ---------------------------------------------------------------------------
+  // Shadow set and commit
+  // ---------------------------------------------------------------------------
+  // Register access rules of the specification. A register write completes
+  // at most every other cycle, and a shadow write is refused while a commit
+  // is pending. A commit loads a rank in SELF_REFRESH, or with no request of
+  // the rank in the output register and none handshaken in the cycle before.
+  // The round is taken as always empty, which allows every load the round
+  // rule allows and more. A DISABLED rank follows the shadow set.
+  logic                                write_done_q;
+  logic [RAA_WIDTH-1:0]                shadow_q;
+  logic [NUM_RANKS-1:0]                pending_q;
+  logic [NUM_RANKS-1:0][RAA_WIDTH-1:0] active_mmt_q;
+  logic                                commit_request;
+  logic [NUM_RANKS-1:0]                rank_enabled;
+  logic [NUM_RANKS-1:0]                rank_boundary;
+  logic [NUM_RANKS-1:0]                commit_wanted;
+  logic [NUM_RANKS-1:0]                commit_load;
+
+  assign commit_request = commit && (pending_q == '0);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rank_enabled[r] = rank_state[r] != 3'(RANK_DISABLED);
+      rank_boundary[r] = (rank_state[r] == 3'(RANK_SELF_REFRESH))
+                      || (!(req_valid_q && (req_rank_q == RANK_WIDTH'(r)))
+                      && !(ev_valid_q && (ev_rank_q == RANK_WIDTH'(r))));
+      commit_wanted[r] = rank_enabled[r] && (pending_q[r] || commit_request);
+      commit_load[r] = commit_wanted[r] && rank_boundary[r];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_done_q <= 1'b0;
+      shadow_q     <= RAA_MMT_RESET;
+      pending_q    <= '0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        active_mmt_q[r] <= RAA_MMT_RESET;
+      end
+    end else begin
+      write_done_q <= shadow_write || commit;
+      if (shadow_write) begin
+        shadow_q <= shadow_value;
+      end
+      pending_q <= commit_wanted & ~rank_boundary;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (commit_load[r] || !rank_enabled[r]) begin
+          active_mmt_q[r] <= shadow_q;
+        end
+      end
+    end
+  end
+
+  if (MMT_LOADED) begin : g_loaded
+    always_comb begin
+      if (!init_q) begin
+        m_one_write : assume (!(shadow_write && commit));
+        m_write_spacing : assume (!write_done_q || !(shadow_write || commit));
+        m_shadow_refused : assume (!shadow_write || (pending_q == '0));
+        m_shadow_legal : assume (!shadow_write || (shadow_value >= RAA_WIDTH'(2)));
+        m_shadow_mmt : assume (shadow_mmt == shadow_q);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Environment
@@ -285,6 +357,9 @@ module crn_act_account_formal
       if (MMT_HELD && !init_q) begin
         m_mmt_held : assume (raa_mmt[r] == mmt_q[r]);
       end
+      if (MMT_LOADED && !init_q) begin
+        m_mmt_loaded : assume (raa_mmt[r] == active_mmt_q[r]);
+      end
     end
   end
 
@@ -389,7 +464,9 @@ module crn_act_account_formal
       // VRR eligibility from the count, VRRs in flight and the reservation
       a_vrr_ok_exact :
       assert (vrr_ok[TRACKED] ==
-              ((WIDE'(model_q) + WIDE'(vrr_now) + WIDE'(vrr_waiting) + WIDE'(1)) < WIDE'(mmt)));
+              (((WIDE'(model_q) + WIDE'(vrr_now) + WIDE'(vrr_waiting) + WIDE'(1)) < WIDE'(mmt))
+              && ((WIDE'(model_q) + WIDE'(vrr_now) + WIDE'(vrr_waiting) + WIDE'(1))
+                  < WIDE'(shadow_mmt))));
 
       // No ACT raises a count at or above both the ceiling of this cycle and
       // the one of the cycle before
@@ -399,8 +476,9 @@ module crn_act_account_formal
   end
 
   // Section 5.3 of the specification: nothing raises such a count, a VRR
-  // included. It fails when a commit lowers RAA_MMT while a VRR to the bank
-  // waits, so it runs as a bounded check of its own and in the held task.
+  // included. With RAA_MMT free it fails when a commit lowers RAA_MMT while
+  // a VRR to the bank waits, so it runs with RAA_MMT held, or loaded only as
+  // the register access rules allow.
   if (SPEC_RAISE || MMT_HELD) begin : g_raise
     always_comb begin
       if (check) begin

@@ -9,7 +9,7 @@ module crn_act_account_props_sva
 (
     input logic                                  clk,
     input logic                                  rst_n,
-          crn_cfg_if.unit                        cfg,
+          crn_cfg_if.account                     cfg,
           crn_rank_if.observer                   rank,
           crn_act_if.sink                        act,
           crn_issue_if.sink                      issue,
@@ -167,7 +167,9 @@ module crn_act_account_props_sva
 
     p_vrr_ok_exact :
     assert property (vrr_ok[b] ==
-                     (model_q[b] + int'(vrr_now[b]) + int'(vrr_waiting[b]) + 1 < mmt[R]));
+                     ((model_q[b] + int'(vrr_now[b]) + int'(vrr_waiting[b]) + 1 < mmt[R])
+                      && (model_q[b] + int'(vrr_now[b]) + int'(vrr_waiting[b]) + 1
+                          < int'(cfg.shadow_mmt))));
 
     // A count at or above both ceilings is blocked, so no legal ACT raises it
     p_ceiling_blocked :

@@ -7,7 +7,7 @@ module crn_act_account
 (
     input  logic                                  clk,
     input  logic                                  rst_n,
-           crn_cfg_if.unit                        cfg,
+           crn_cfg_if.account                     cfg,
            crn_rank_if.observer                   rank,
            crn_act_if.sink                        act,
            crn_issue_if.sink                      issue,
@@ -144,8 +144,12 @@ module crn_act_account
       assign ceiling_short = diff_t'(mmt[r]) - diff_t'(floored) - diff_t'(pending);
 
       // VRR eligibility on the undecremented count
+      // The shadow RAA_MMT is checked as well because a commit can load in
+      // the cycles between this check and the output register, after which
+      // no load can happen until the VRR is counted. Two parallel compares
+      // keep a min mux off the path.
       assign vrr_reach = {1'b0, count_q[B]} + SUM_WIDTH'(pending) + SUM_WIDTH'(VRR_HEADROOM);
-      assign vrr_ok[B] = vrr_reach < {1'b0, mmt[r]};
+      assign vrr_ok[B] = (vrr_reach < {1'b0, mmt[r]}) && (vrr_reach < {1'b0, cfg.shadow_mmt});
 
       // Lane count
       always_comb begin

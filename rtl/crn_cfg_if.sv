@@ -5,9 +5,11 @@
 interface crn_cfg_if;
   import crn_pkg::*;
 
-  cfg_t                 active [NUM_RANKS];
+  cfg_t                 active     [NUM_RANKS];
   logic [NUM_RANKS-1:0] rank_en;
+  logic [RAA_WIDTH-1:0] shadow_mmt;
 
-  modport regs(output active, output rank_en);
+  modport regs(output active, output rank_en, output shadow_mmt);
   modport unit(input active, input rank_en);
+  modport account(input active, input rank_en, input shadow_mmt);
 endinterface

@@ -552,7 +552,8 @@ module crn_regs
     assign cfg.active[r] = active_q[r];
   end
 
-  assign cfg.rank_en        = rank_en_q;
+  assign cfg.rank_en    = rank_en_q;
+  assign cfg.shadow_mmt = shadow_q.raa_mmt;
 
   // ---------------------------------------------------------------------------
   // Errors and captures

@@ -162,7 +162,7 @@ module crn_rfm_engine
   crn_act_account u_account (
       .clk   (clk),
       .rst_n (rst_n),
-      .cfg   (cfg_bus.unit),
+      .cfg   (cfg_bus.account),
       .rank  (rank_bus.observer),
       .act   (act_bus.sink),
       .issue (issue_bus.sink),

@@ -9,7 +9,7 @@ module crn_act_account_sva
 (
     input logic                                  clk,
     input logic                                  rst_n,
-          crn_cfg_if.unit                        cfg,
+          crn_cfg_if.account                     cfg,
           crn_rank_if.observer                   rank,
           crn_act_if.sink                        act,
           crn_issue_if.sink                      issue,
@@ -99,8 +99,10 @@ module crn_act_account_sva
       end
       expect_count[b] = value;
       expect_ceiling[b] = held[r] || (value + reserve >= ceiling[r]);
-      expect_vrr_ok[b]  = int'(count_q[b]) + (vrr_now[b] ? 1 : 0) + reserve + VRR_HEADROOM <
-                          ceiling[r];
+      expect_vrr_ok[b]  = (int'(count_q[b]) + (vrr_now[b] ? 1 : 0) + reserve + VRR_HEADROOM <
+                           ceiling[r])
+                       && (int'(count_q[b]) + (vrr_now[b] ? 1 : 0) + reserve + VRR_HEADROOM <
+                           int'(cfg.shadow_mmt));
     end
   end
 

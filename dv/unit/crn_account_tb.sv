@@ -44,7 +44,7 @@ module crn_account_tb;
   crn_act_account u_dut (
       .clk   (clk),
       .rst_n (rst_n),
-      .cfg   (cfg_bus.unit),
+      .cfg   (cfg_bus.account),
       .rank  (rank_bus.observer),
       .act   (act_bus.sink),
       .issue (issue_bus.sink),
@@ -76,16 +76,17 @@ module crn_account_tb;
   // ---------------------------------------------------------------------------
   // Stimulus state
   // ---------------------------------------------------------------------------
-  cfg_t                          rank_cfg          [  NUM_RANKS];
-  rank_state_e                   state             [  NUM_RANKS];
-  int                            state_left        [  NUM_RANKS];
-  bit                            from_disable      [  NUM_RANKS];
-  int                            hot_bank          [  NUM_RANKS] [4];
+  cfg_t                          rank_cfg           [  NUM_RANKS];
+  logic        [  RAA_WIDTH-1:0] shadow_mmt;
+  rank_state_e                   state              [  NUM_RANKS];
+  int                            state_left         [  NUM_RANKS];
+  bit                            from_disable       [  NUM_RANKS];
+  int                            hot_bank           [  NUM_RANKS] [4];
 
   logic        [TOTAL_BANKS-1:0] blocked_q;
   logic        [TOTAL_BANKS-1:0] ceiling_seen;
   logic        [TOTAL_BANKS-1:0] vrr_ok_seen;
-  int                            last_act          [TOTAL_BANKS];
+  int                            last_act           [TOTAL_BANKS];
 
   int                            storm_left;
   int                            storm_rank;
@@ -105,16 +106,16 @@ module crn_account_tb;
 
   // Candidate of the previous cycle, as an arbiter would see it
   logic        [  NUM_RANKS-1:0] cand_valid_seen;
-  cmd_e                          cand_cmd_seen     [  NUM_RANKS];
-  logic        [      BANKS-1:0] cand_banks_seen   [  NUM_RANKS];
+  cmd_e                          cand_cmd_seen      [  NUM_RANKS];
+  logic        [      BANKS-1:0] cand_banks_seen    [  NUM_RANKS];
 
   // ---------------------------------------------------------------------------
   // Reference model state
   // ---------------------------------------------------------------------------
-  int                            model_count       [TOTAL_BANKS];
-  int                            model_next        [TOTAL_BANKS];
-  int                            imt_before        [  NUM_RANKS];
-  int                            mmt_before        [  NUM_RANKS];
+  int                            model_count        [TOTAL_BANKS];
+  int                            model_next         [TOTAL_BANKS];
+  int                            imt_before         [  NUM_RANKS];
+  int                            mmt_before         [  NUM_RANKS];
 
   // ---------------------------------------------------------------------------
   // Coverage tallies
@@ -134,6 +135,7 @@ module crn_account_tb;
   int                            hit_rfm_all;
   int                            hit_rfm_set;
   int                            hit_mmt_lowered;
+  int                            hit_shadow_refused;
   int                            hit_hold_exit;
   int                            hit_reset_traffic;
   int                            hit_legal_act;
@@ -207,6 +209,7 @@ module crn_account_tb;
       end
     end
     cfg_bus.rank_en           = '0;
+    cfg_bus.shadow_mmt        = shadow_mmt;
     rank_bus.earn             = '0;
     rank_bus.round_done       = '0;
     rank_bus.forced           = '0;
@@ -250,6 +253,7 @@ module crn_account_tb;
       model_count[b] = int'(RAA_MMT_RESET);
       last_act[b]    = -TRK_ACT_SPACING;
     end
+    shadow_mmt      = RAA_MMT_RESET;
     blocked_q       = '1;
     ceiling_seen    = '1;
     vrr_ok_seen     = '0;
@@ -314,6 +318,9 @@ module crn_account_tb;
   // or in the issue event, as a commit does at a round boundary.
   task automatic step_config();
     cfg_loaded = '0;
+    if (chance(300)) begin
+      shadow_mmt = chance(2) ? RAA_WIDTH'(RAA_LIMIT) : RAA_WIDTH'(pick(2, RAA_LIMIT));
+    end
     for (int r = 0; r < NUM_RANKS; r++) begin
       bit quiet;
       quiet = !(req_valid && (int'(req_rank) == r)) && !(ev_valid && (int'(ev_rank) == r));
@@ -584,7 +591,13 @@ module crn_account_tb;
           end
         end
 
-        expect_vrr_ok = model_count[b] + vrr + reserve + VRR_HEADROOM < mmt;
+        // Below the ceiling of the active set and of the shadow set
+        expect_vrr_ok = (model_count[b] + vrr + reserve + VRR_HEADROOM < mmt)
+                     && (model_count[b] + vrr + reserve + VRR_HEADROOM < int'(shadow_mmt));
+        if ((state[r] == RANK_ACTIVE) && !expect_vrr_ok
+            && (model_count[b] + vrr + reserve + VRR_HEADROOM < mmt)) begin
+          hit_shadow_refused++;
+        end
         if (vrr_ok[b] !== expect_vrr_ok) begin
           fail($sformatf("vrr_ok of bank %0d: expected %0b, seen %0b", b, expect_vrr_ok, vrr_ok[b]
                ));
@@ -718,6 +731,77 @@ module crn_account_tb;
     drive_buses();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed: shadow RAA_MMT below the active one
+  // ---------------------------------------------------------------------------
+  // A commit may load the shadow set between the eligibility check and the
+  // output register. Rank 1 leaves OPENING with every count held at 546 and
+  // an active RAA_MMT of 770. A VRR to bank 13 is eligible only while
+  // 546 + 1 is below the shadow RAA_MMT as well.
+  localparam int SHADOW_RANK = 1;
+  localparam int SHADOW_BANK = 13;
+  localparam int HELD_COUNT = 546;
+
+  task automatic shadow_step(input int active_mmt, input int shadow, input rank_state_e rank_state);
+    int b;
+    bit expect_ok;
+
+    @(posedge clk);
+    #1;
+    cycle++;
+    advance_model();
+    rank_cfg[SHADOW_RANK].raa_mmt = RAA_WIDTH'(active_mmt);
+    shadow_mmt                    = RAA_WIDTH'(shadow);
+    state[SHADOW_RANK]            = rank_state;
+    block_inactive_ranks();
+    drive_buses();
+
+    @(negedge clk);
+    check_cycle();
+    sample_outputs();
+
+    b = SHADOW_RANK * BANKS + SHADOW_BANK;
+    if (rank_state == RANK_ACTIVE) begin
+      expect_ok = (HELD_COUNT + VRR_HEADROOM < active_mmt) && (HELD_COUNT + VRR_HEADROOM < shadow);
+      if (vrr_ok[b] !== expect_ok) begin
+        fail($sformatf(
+             "shadow case, RAA_MMT %0d, shadow %0d: vrr_ok expected %0b, seen %0b",
+             active_mmt,
+             shadow,
+             expect_ok,
+             vrr_ok[b]
+             ));
+      end
+    end
+  endtask
+
+  task automatic run_shadow_vrr();
+    rank_cfg[SHADOW_RANK].raa_imt = RAA_WIDTH'(20);
+    shadow_step(HELD_COUNT, 900, RANK_OPENING);
+    shadow_step(HELD_COUNT, 900, RANK_OPENING);
+    shadow_step(770, 546, RANK_ACTIVE);
+    shadow_step(770, 547, RANK_ACTIVE);
+    shadow_step(770, 548, RANK_ACTIVE);
+    shadow_step(770, 1023, RANK_ACTIVE);
+    shadow_step(547, 1023, RANK_ACTIVE);
+    shadow_step(548, 548, RANK_ACTIVE);
+    shadow_step(548, 35, RANK_ACTIVE);
+    if (int'(u_dut.count_q[SHADOW_RANK*BANKS+SHADOW_BANK]) != HELD_COUNT) begin
+      fail($sformatf(
+           "shadow case: count expected %0d, seen %0d",
+           HELD_COUNT,
+           u_dut.count_q[SHADOW_RANK*BANKS+SHADOW_BANK]
+           ));
+    end
+    if (errors == 0) begin
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAILED: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+  endtask
+
   initial begin
     int reset_at;
 
@@ -742,6 +826,10 @@ module crn_account_tb;
     @(negedge clk);
     check_cycle();
     sample_outputs();
+
+    if (test_name == "account_shadow_vrr") begin
+      run_shadow_vrr();
+    end
 
     for (int n = 0; n < cycles; n++) begin
       @(posedge clk);
@@ -813,6 +901,7 @@ module crn_account_tb;
     need("RFMab candidate", hit_rfm_all);
     need("RFMsb candidate", hit_rfm_set);
     need("RAA_MMT lowered", hit_mmt_lowered);
+    need("VRR refused by shadow", hit_shadow_refused);
     need("hold released", hit_hold_exit);
     need("reset under traffic", hit_reset_traffic);
     if (errors == 0) begin
