@@ -15,8 +15,8 @@ free: mode prove
 free: depth 6
 held: mode prove
 held: depth 6
-raise: mode bmc
-raise: depth 14
+raise: mode prove
+raise: depth 8
 cover: mode cover
 cover: depth 12
 

@@ -487,13 +487,21 @@ module crn_act_account_formal
     end
   end
 
-  // With RAA_MMT held from reset no count passes it. A waiting VRR leaves
-  // room for its own count, and one more for an ACT until the reservation
-  // reaches the mask.
+  // With RAA_MMT held from reset no count passes it
   if (MMT_HELD) begin : g_held
     always_comb begin
       if (check) begin
         a_below_ceiling : assert (held || (model_q <= mmt));
+      end
+    end
+  end
+
+  // With RAA_MMT held, or loaded as the access rules allow, a waiting VRR
+  // leaves room for its own count, and one more for an ACT until the
+  // reservation reaches the mask.
+  if (MMT_HELD || MMT_LOADED) begin : g_room
+    always_comb begin
+      if (check) begin
         l_reserve_room :
         assert (held || !vrr_waiting
                 || ((WIDE'(model_q) + WIDE'(vrr_now) + WIDE'(1)) <= WIDE'(mmt)));
