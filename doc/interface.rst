@@ -301,13 +301,14 @@ reservation reaching the mask, which TRK_ACT_SPACING limits to one ACT. The
 reservation is released when the VRR is counted or replaced. So a waiting VRR
 can never push a count past the ceiling.
 
-The shadow value is needed because a commit can load in the two cycles between
-the eligibility check and the output register, and it then installs the shadow
-set of the check's cycle (a register write completes at most every other
-cycle, and a shadow write is refused while a commit is pending). Once the VRR
-is in the output register the rank cannot load again until the VRR has been
-counted (section 8.1). The RAA_MMT in force when the VRR is counted is
-therefore never below the one that made it eligible.
+The shadow value is needed because a commit can load in the cycle of the
+eligibility check or in the next one, before the VRR reaches the output
+register. Such a load installs the shadow set of the check's cycle, because a
+register write completes at most every other cycle and a shadow write is
+refused while a commit is pending. Once the VRR is in the output register the
+rank cannot load again until the VRR has been counted (section 8.1), so the
+RAA_MMT in force when the VRR is counted is never below the one that made it
+eligible.
 
 6. Refresh credit and deadline classes
 ======================================
