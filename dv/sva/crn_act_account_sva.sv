@@ -8,7 +8,7 @@ module crn_act_account_sva
 (
     input logic                                  clk,
     input logic                                  rst_n,
-          crn_cfg_if.unit                        cfg,
+          crn_cfg_if.account                     cfg,
           crn_rank_if.observer                   rank,
           crn_act_if.sink                        act,
           crn_issue_if.sink                      issue,
@@ -161,8 +161,10 @@ module crn_act_account_sva
         expect_count = raised;
       end
       expect_ceiling = held[R] || (expect_count + wide_t'(vrr_waiting) >= ceiling[R]);
-      expect_vrr_ok  = count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
-                       ceiling[R];
+      expect_vrr_ok  = (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
+                        ceiling[R])
+                    && (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
+                        wide_t'(cfg.shadow_mmt));
 
       // An ACT that breaks a lane rule may legally raise a count at the
       // ceiling, and a VRR already on its way can then add one more
