@@ -39,7 +39,9 @@ export BASE_F TRACKER_F TRACKER_TB_F TB_F UNIT_DIR TEST_LIST KNOWN_ISSUES LINT_W
 
 .PHONY: ci lint test mutants clean
 
-ci: lint elab test test-long formal
+# The coverage run is the test list itself, built with coverage, so ci runs
+# it in place of test
+ci: lint elab coverage test-long formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
