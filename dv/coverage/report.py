@@ -289,12 +289,14 @@ def main():
         build, test, seed = entry
         group = "unit" if build.startswith("unit:") else build
         data = out / build.replace(":", "_") / f"{test}.{seed}.dat"
-        if data.is_file():
+        record = out / build.replace(":", "_") / f"{test}.{seed}.result"
+        passed = record.is_file() and record.read_text().startswith("PASS")
+        if data.is_file() and passed:
             runs[group].append(data)
         elif entry in known:
-            print(f"no data from {build} {test} seed {seed}, a known issue, not counted")
+            print(f"no passing run of {build} {test} seed {seed}, a known issue, not counted")
         else:
-            item(False, f"no data from {build} {test} seed {seed} ({data})")
+            item(False, f"no data from a passing run of {build} {test} seed {seed} ({data})")
 
     merged = {group: merge(runs[group], out / f"coverage_{group}.dat")
               for group in ("base", "tracker", "unit")}
