@@ -93,8 +93,10 @@ R6    A VRR waits at the port while an ACT takes its bank to the     high      A
 4. Later findings
 =================
 
-The accounting proof found the following case after the RTL was written. The
-fix rests on the register access rules of the interface specification (section 8.1).
+The following cases were found after the RTL was written, by the accounting
+proof (L1), by reasoning over section 11.8 (L2), by the tracker-build tests
+(L3) and by the reset test on the tracker build (L4). The fix of L1 rests
+on the register access rules of the interface specification (section 8.1).
 
 ====  =============================================================  ========  =================================================================  ===========================================
 #     Failing case                                                   Severity  Fix                                                                Covered by
@@ -103,4 +105,13 @@ L1    A VRR is eligible under a high RAA_MMT. A commit that loads    high      V
       in the cycle of the check or the next one installs a lower               shadow set's RAA_MMT. A load in those cycles installs that value,  account_shadow_vrr, accounting SVA
       RAA_MMT at or below the count, and the VRR is counted at the             and none can follow until the VRR is counted (section 5.4).
       ceiling.
+L2    A bank is held with its mitigation deferred, and a commit      medium    A deferred mitigation parks the period at 1,023, so it is made     trk_period, tracker unit test mode_commit
+      raises TRK_PERIOD. The deferred mitigation then waits for the            by the first activation after the pending one whatever
+      new, longer period.                                                      TRK_PERIOD is (section 11.2).
+L3    A commit clears TRK_EN in cycle L. The arbiter's second stage  medium    The second stage drops a stored VRR pick of a rank whose TRK_EN    trk_en_off, arbiter SVA
+      loads a VRR picked from the candidate of cycle L in L + 1,               fell in this cycle (section 11.8, case 6).
+      after the tracker has dropped it.
+L4    Per-bank mode, the engine alone is reset in mid-round. It      high      None yet. Proposed: the first refresh after the conservative       tracker reset_traffic 2 and
+      starts an empty round while the DRAM's round still holds the             start in per-bank mode is a REFab, which completes the DRAM's      cov_rfm_rates 1, both known issues
+      sets refreshed before the reset, and repeats one of them.                round. Open.
 ====  =============================================================  ========  =================================================================  ===========================================
