@@ -893,7 +893,10 @@ in cycle *L*.
    or was handshaken in the previous cycle (section 8.1), so no VRR event of
    the rank meets the change of TRK_EN in cycle *L* + 1. A VRR of the rank
    loaded into the output register in cycle *L* is still issued (section 3.2)
-   and is ignored by the tracker when TRK_EN has been cleared.
+   and is ignored by the tracker when TRK_EN has been cleared. No VRR of the
+   rank is loaded from cycle *L* + 1 on, not even one chosen from the
+   candidate of cycle *L*, so that VRR is the only one presented after the
+   commit.
 7. A held bank whose TRK_EN is cleared in cycle *L* + 1 is unblocked from cycle
    *L* + 2 unless another cause of section 4 blocks it.
 8. When TRK_EN is set in cycle *L* + 1, a lane ACT of cycle *L* is entered into

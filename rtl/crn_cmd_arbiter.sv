@@ -228,6 +228,22 @@ module crn_cmd_arbiter
   // waiting class 0 or 1 request even where the two share banks. Rank state
   // and refresh mode are taken from this cycle, because a commit or a state
   // change may land between the two stages.
+  //
+  // A VRR pick registered in the last cycle with TRK_EN set is dropped when
+  // a commit has just cleared TRK_EN. The tracker hides its candidate from
+  // that cycle on, so no VRR of the rank loads after the commit.
+  logic [NUM_RANKS-1:0] trk_en_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trk_en_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        trk_en_q[r] <= cfg.active[r].trk_en;
+      end
+    end
+  end
+
   logic [SOURCES-1:0] select_new;
   logic [SOURCES-1:0] select_urgent;
   logic [SOURCES-1:0] grant_new;
@@ -244,6 +260,7 @@ module crn_cmd_arbiter
     logic set_cmd;
     logic mode_hit;
     logic state_ok;
+    logic trk_off;
     logic base;
 
     assign out_rank_hit = out_valid_q && (out_rank_q == RANK_WIDTH'(Rank));
@@ -257,7 +274,8 @@ module crn_cmd_arbiter
         && |(pick_banks_q[i] & ev_banks_q);
     assign state_ok = (rank.state[Rank] == RANK_ACTIVE)
         || ((Kind == KIND_REFRESH) && (rank.state[Rank] == RANK_SETTLING));
-    assign base = pick_ok_q[i] && state_ok && !mode_hit && !ev_hit && !ev_source_q[i];
+    assign trk_off = (Kind == KIND_VRR) && trk_en_q[Rank] && !cfg.active[Rank].trk_en;
+    assign base = pick_ok_q[i] && state_ok && !trk_off && !mode_hit && !ev_hit && !ev_source_q[i];
 
     assign select_new[i] = base && !out_hit && !out_source_q[i];
     assign select_urgent[i] = base && (pick_klass_q[i] >= CLASS_CEILING)

@@ -24,6 +24,7 @@ module crn_cmd_arbiter_sva
     input logic [  ROW_WIDTH-1:0] ev_row,
     input logic [TOTAL_BANKS-1:0] window,
     input logic [    SOURCES-1:0] held,
+    input logic [  NUM_RANKS-1:0] trk_en,
     input logic                   urgent_late
 );
 
@@ -103,6 +104,30 @@ module crn_cmd_arbiter_sva
   end
 
   // ---------------------------------------------------------------------------
+  // TRK_EN cleared
+  // ---------------------------------------------------------------------------
+  // A VRR loaded in the last cycle with TRK_EN set may still go out, but no
+  // VRR of the rank loads in the first cycle with TRK_EN clear.
+  logic                     waiting_q;
+  logic [PAYLOAD_WIDTH-1:0] payload_q;
+  logic                     fresh;
+  logic [    NUM_RANKS-1:0] vrr_loaded;
+
+  always_ff @(posedge clk) begin
+    waiting_q <= rst_n && req_valid && !req_ready;
+    payload_q <= payload;
+  end
+
+  assign fresh = req_valid && (!waiting_q || (payload_q != payload));
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_trk_off
+    assign vrr_loaded[r] = fresh && (req_cmd == 3'(CMD_VRR)) && (req_rank == RANK_WIDTH'(r));
+
+    a_no_vrr_after_trk_off :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(trk_en[r]) |=> !vrr_loaded[r]);
+  end
+
+  // ---------------------------------------------------------------------------
   // Urgent deadline
   // ---------------------------------------------------------------------------
   sequence s_urgent_start;
@@ -124,22 +149,25 @@ module crn_cmd_arbiter_sva
 endmodule
 
 bind crn_cmd_arbiter crn_cmd_arbiter_sva u_crn_cmd_arbiter_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req_ready  (req_ready),
-    .req_valid  (issue.req_valid),
-    .req_urgent (issue.req_urgent),
-    .req_cmd    (issue.req_cmd),
-    .req_rank   (issue.req_rank),
-    .req_banks  (issue.req_banks),
-    .req_row    (issue.req_row),
-    .hs         (issue.hs),
-    .ev_valid   (issue.ev_valid),
-    .ev_cmd     (issue.ev_cmd),
-    .ev_rank    (issue.ev_rank),
-    .ev_banks   (issue.ev_banks),
-    .ev_row     (issue.ev_row),
-    .window     (block.window),
-    .held       ({vrr_cand.held, rfm_cand.held, refresh_cand.held}),
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_ready(req_ready),
+    .req_valid(issue.req_valid),
+    .req_urgent(issue.req_urgent),
+    .req_cmd(issue.req_cmd),
+    .req_rank(issue.req_rank),
+    .req_banks(issue.req_banks),
+    .req_row(issue.req_row),
+    .hs(issue.hs),
+    .ev_valid(issue.ev_valid),
+    .ev_cmd(issue.ev_cmd),
+    .ev_rank(issue.ev_rank),
+    .ev_banks(issue.ev_banks),
+    .ev_row(issue.ev_row),
+    .window(block.window),
+    .held({vrr_cand.held, rfm_cand.held, refresh_cand.held}),
+    .trk_en({
+      cfg.active[3].trk_en, cfg.active[2].trk_en, cfg.active[1].trk_en, cfg.active[0].trk_en
+    }),
     .urgent_late(err.urgent_late)
 );
