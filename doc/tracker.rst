@@ -263,7 +263,10 @@ user's statement that the device's own mitigation is enough, and RFM
 accounting goes on. A commit loads only with the rank's output register empty
 and no handshake in the previous cycle, so no VRR event meets the change. A
 VRR that the arbiter loads in the cycle of the load is still issued under the
-port rules, and the tracker ignores its event.
+port rules, and the tracker ignores its event. The arbiter's second stage works
+on candidates registered a cycle earlier, so it drops a VRR pick of a rank
+whose TRK_EN falls in that cycle, and no VRR of the rank loads after the
+commit.
 
 5.3 Commits
 -----------
