@@ -1254,7 +1254,9 @@ module crn_tb_tests_trk
     cfg = mc_cfg();
     mc_start(cfg, 300_000);
     for (int k = 0; k < 5; k++) begin
-      cyc(6000 + rnd(6000));
+      // Clearing TRK_EN restarts the device counts, so each enabled stretch
+      // must be long enough for the hot rows to pass the threshold unmitigated
+      cyc(32_000 + rnd(8000));
       mc_wait(rnd(2), 1'b0, 20_000);
       cfg.trk_en = 0;
       crn_tb.u_tests.wr(A_MODE, cfg_word(cfg, A_MODE));
@@ -1277,7 +1279,9 @@ module crn_tb_tests_trk
     cfg = mc_cfg();
     mc_start(cfg, 320_000);
     for (int k = 0; k < 6; k++) begin
-      cyc(6000 + rnd(6000));
+      // Long stretches, so that the hot rows pass the threshold of the
+      // largest period unmitigated
+      cyc(20_000 + rnd(8000));
       mc_wait(rnd(2), 1'b0, 20_000);
       cfg.trk_period = periods[k];
       crn_tb.u_tests.wr(A_TRK_CFG, cfg_word(cfg, A_TRK_CFG));

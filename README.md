@@ -169,11 +169,6 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   bank that refresh leaves free (section 11.3 of the interface
   specification), so the rank checker counts cycles with every bank of a rank
   blocked with the tracker's help and only `per_bank_reads` fails on them.
-- `trk_en_off` and `trk_period` (tracker build) fail until the RTL follows
-  section 11.8 of the interface specification: a VRR is still presented in
-  the second cycle after TRK_EN is cleared, and a mitigation deferred at a
-  period end is not made by the first activation after the pending one once
-  TRK_PERIOD has been raised.
 - Mutants (`make mutants`, deliberate test bugs on copies): of the 30 rows of
   `dv/mutants/table.tsv`, 24 were killed by their unit tests and 6 survived:
   m09 (`crn_vrr_gen` held-candidate switch) and five reset-value faults (m17,
