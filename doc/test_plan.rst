@@ -15,8 +15,8 @@ models of the APB4 master, the command scheduler and the DRAM ranks, and checks
 it against a transaction-level reference model written from the interface
 specification. A rank checker flags a refresh gap, a lost or duplicated credit
 and any command that enters a blocked window. The arbiter, guard, refresh
-sequencer, activation accounting, tracker and register header have unit
-testbenches of their own. Bound checker modules hold the concurrent assertions
+sequencer, activation accounting, tracker, tracker table pipeline and
+register header have unit testbenches of their own. Bound checker modules hold the concurrent assertions
 (``dv/sva``) and the cover points of this plan (``dv/cover``).
 
 Every test in ``dv/tests/list.txt`` runs in CI. A line of the list names the
@@ -65,7 +65,7 @@ unit it observes. A point is hit when its property holds in at least one cycle
 of one test in the list. The test named in the tables below hit the point in
 the coverage run of section 5, as read from that test's own data file. Other
 tests can hit it too. A test of the tracker unit bench is named with the
-prefix "tracker unit".
+prefix "tracker unit", and one of the table pipeline bench with "pipe unit".
 
 3. Cover points
 ===============
@@ -202,7 +202,7 @@ c_raa_reach_ceiling               an ACT takes a count of an ACTIVE rank to RAA_
 c_vrr_reservation                 VRR waiting in the output register                                  dr1_vrr_ceiling
 c_victim_clip_row0                mitigation of a row below the blast radius                          hot_rows
 c_victim_clip_row_max             mitigation of a row within the blast radius of ROW_MAX              hot_rows
-c_trk_normalize                   every count of a table at 32,768 or more                            normalize (long list)
+c_trk_normalize                   every count of a table at 32,768 or more                            pipe unit normalize
 c_trk_tie_rotation                tie at the top resolved by the pointer past the lowest entry        hot_rows
 c_vrr_queue_full                  VRR queue at three, candidates withheld                             vrr_overhead
 c_vrr_cancel                      VRR update cancelled by a lane ACT to its bank                      tracker unit random

@@ -336,6 +336,22 @@ device model takes the bound with the largest *T* and *R* since the table
 was emptied, counts a pair added by a raised *R* or ROW_MAX from the change,
 and does not check a rank while its TRK_EN is 0.
 
+Normalization (step 4 of section 11.2) needs about 16 x 2\ :sup:`15`
+updates of one bank, which the full tracker bench makes too slowly for the
+coverage run. The testbench ``dv/unit/crn_trk_pipe_tb.sv`` therefore drives
+the table pipeline of one rank alone, with its RAM and the assertion and cover
+modules bound to it. Two banks take a lane ACT every TRK_ACT_SPACING cycles,
+mostly in turn over 16 rows with one decoy in 32, while other banks and other
+ranks' ACTs fill the free cycles on both lanes. Its own table model, written
+from section 11.2, predicts the bank, row and write cycle of every mitigation.
+The normalize test runs with *T* = 1,000 until the model has normalized both
+banks, then with *T* = 16 for 40,000 cycles, and fails if a bank was not
+normalized or made no mitigation afterwards. The update that normalizes
+empties every entry that was at exactly 32,768, so the entries that rows take
+afterwards, and through the tie pointer the rows mitigated, can differ from those
+of a table that was not normalized. ``pending`` stays low and no VRR is
+issued, so holds and VRR updates are left to the tracker bench.
+
 The assertions are in ``dv/sva/crn_hot_row_tracker_sva.sv`` (lane rules, the
 candidate, the hold, and the victims left per bank counted from the
 mitigation alone) and ``dv/sva/crn_trk_pipe_sva.sv`` (single hit, no
