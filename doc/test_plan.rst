@@ -253,8 +253,11 @@ Cover points               all     70 of 71 hit, 2 unreachable       ``make cove
 The cover point that was not hit is c_trk_normalize. Normalization needs about
 16 x 2\ :sup:`15` table updates of one bank, which the tracker unit bench's
 normalize test makes in 4,800,000 cycles. With coverage that bench ran at
-about 1,500 cycles per second, so the test is in the long list and the point
-stays open. The tracker build misses the OPENING to DISABLED transition of the
+about 1,500 cycles per second, so the test is in the long list. The table
+pipeline bench's normalize test was written for the point after this run. Run
+alone with ``COVERAGE=1``, it passed in 18 s over 4,238,520 cycles, and
+``make coverage-report`` on its data counts c_trk_normalize hit. The figures
+of the table have not been measured again with it. The tracker build misses the OPENING to DISABLED transition of the
 credit timer, which only the base build's cov_rank_life reaches, and the
 normalization step of the table pipeline.
 

@@ -373,8 +373,8 @@ module crn_trk_pipe_tb;
     // Long periods until both hot tables are normalized
     traffic_on = 1'b1;
     while (!hot_normalized() && !failed) step(1);
-    $display("pipe tb: bank %0d normalized in cycle %0d, bank %0d after %0d hot-row ACTs",
-             HOT_BANK_A, cycle, HOT_BANK_B, hot_step[HOT_BANK_B]);
+    $display("pipe tb: both hot banks normalized by cycle %0d, bank %0d after %0d hot-row ACTs",
+             cycle, HOT_BANK_B, hot_step[HOT_BANK_B]);
 
     // Short periods afterwards, changed with nothing in flight
     traffic_on = 1'b0;

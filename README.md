@@ -184,10 +184,14 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   (16.0 to 17.0 cycles); at full scale it did not finish. Per-bank mode,
   self-refresh and the URGENT_LATE timer are not in the proofs.
 - The cover point c_trk_normalize (every count of a table at 32,768 or more)
-  is not hit. It needs about 16 x 2^15 table updates of one bank. The
-  tracker unit bench's normalize test makes them in 4,800,000 cycles, which
-  with coverage took longer than the test limit, so it is in the long list and
-  has not been run. `make coverage` therefore fails on this one point.
+  needs about 16 x 2^15 table updates of one bank. The table pipeline bench's
+  normalize test (`dv/unit/crn_trk_pipe_tb.sv`) makes them in 4,238,520
+  cycles and is in the CI list. Run alone with `COVERAGE=1 dv/run_tests.sh
+  verilator` it passed in 18 s, and `make coverage-report` on that run counts
+  the point hit. The full `make coverage` run has not been repeated since, so
+  the cover-point figure above is still that of the run without this test. The
+  tracker unit bench's normalize test, which reaches normalization in the
+  full tracker, stays in the long list and has not been run.
 - dr10_spacing_error turns two tracker assertions off with `$assertoff` over
   its error window. In Verilator no cover point of the block was counted over
   that window, so the other assertions are probably off there too.
