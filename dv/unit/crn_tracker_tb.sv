@@ -1376,7 +1376,7 @@ module crn_tracker_tb;
     // Every count of a table passes half its range after about 16 * 2^15
     // activations of one bank, at one per TRK_ACT_SPACING cycles
     if (!$value$plusargs("CYCLES=%d", run_cycles)) begin
-      run_cycles = (test_name == "normalize") ? 4_800_000 : 20000;
+      run_cycles = (test_name == "normalize") ? 7_000_000 : 20000;
     end
     void'($urandom(seed));
     watchdog_limit    = run_cycles + DRAIN_CYCLES + 1000;
