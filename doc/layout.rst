@@ -36,7 +36,7 @@ DRC report.
 =======
 
 The base build (about 39,000 cells) is laid out whole. The tracker build
-(about 116,000 cells) is above the 40,000 cells that a whole run takes, so
+(about 120,000 cells) is above the 40,000 cells that a whole run takes, so
 its tracker is laid out unit by unit. The table below lists the runs.
 
 ==========  ===================  =========================================================
@@ -82,7 +82,7 @@ worst over all paths, ports included.
 Run         Cells   Area (um2)  WC setup     WC hold     BC setup     BC hold     Unrouted  Router DRC
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 base        43,015  5,482.5     +355.0 ps    +65.5 ps    +605.8 ps    +26.7 ps    0         0
-trk_pipe    12,797  2,926.3     +193.2 ps    +54.2 ps    +533.2 ps    +23.9 ps    0         0
+trk_pipe    13,224  2,951.2     +180.6 ps    +57.8 ps    +528.3 ps    +25.2 ps    0         0
 vrr_gen     5,552   728.0       +57.1 ps     +59.4 ps    +460.9 ps    +15.9 ps    0         0
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 
