@@ -12,10 +12,13 @@ and, in the tracker build, follows hot rows and issues victim-row refresh (VRR).
 It hands commands to the command scheduler over one valid/ready port and drives
 a per-bank blocked mask back to it. Registers sit on APB4.
 
+This revision is 0.9. It is not release 1.0, for the reasons in section 7.
+
 The interface, registers and every ordering rule are specified in
 `doc/interface.rst`. The hot-row tracker and its activation bound are described
-in `doc/tracker.rst`, the design review in `doc/design_review.rst`, and the
-test plan with its cover points in `doc/test_plan.rst`.
+in `doc/tracker.rst`, the design review in `doc/design_review.rst`, the test
+plan with its cover points in `doc/test_plan.rst`, and the layout runs in
+`doc/layout.rst`.
 
 ## 1. Block diagram
 
@@ -53,45 +56,79 @@ and `dv/tests/long.txt`.
   class-3 bank reservation and one command per cycle, and a guard that holds
   every timed window exact to the cycle.
 - Self-refresh entry with settling, abort and exit, rank enable with a
-  conservative start, and a reset of the engine alone that loses no protection.
+  conservative start, and a reset of the engine alone.
 - Tracker build: a 16-entry space-saving table per bank with periodic
   mitigation, VRR with blast radius 1 to 4, the VRR reservation at the ceiling,
-  and VRR activations entered into the table.
+  VRR activations entered into the table, and defined outcomes for pending,
+  held and queued mitigations across self-refresh, disable, TRK_EN and commits
+  (section 11.8 of the interface specification).
 - APB4 registers with a shadow set loaded at round boundaries, range checks,
   sticky errors with first-offender capture, interrupt and per-rank command
   counters. The C header is `sw/crn_regs.h`.
 
 ## 3. Builds and targets
 
-The test command is `make ci`, which runs `lint`, `elab`, `test`, `test-long`
-and `formal` and ends with a line `N passed, N failed`. CI runs the same
-targets through `.ci/run`, which installs the Debian packages it needs,
-checks that the tools are on the PATH, and starts `test-long` beside the other
-steps because it depends on none of them. Every step sizes its parallel jobs
-from `nproc`. The base build is `rtl/base.f` and the tracker build is
-`rtl/tracker.f` with `TRACKER_EN=1`. The register-file macro model for
-simulation is `dv/models/fakeregfile_32x46.sv`; synthesis maps the RAM wrapper
-onto the ASAP7 macro instead.
+The test command is `make ci`. CI runs the same steps through `.ci/run`, which
+installs the Debian packages it needs, checks that the tools are on the PATH,
+starts `test-long` beside the other steps because it depends on none of them,
+and ends with one line `N passed, N failed` that adds up the closing lines of
+every step. Every step sizes its parallel jobs from `nproc`. The base build is
+`rtl/base.f` and the tracker build is `rtl/tracker.f` with `TRACKER_EN=1`. The
+register-file macro model for simulation is `dv/models/fakeregfile_32x46.sv`;
+synthesis maps the RAM wrapper onto the ASAP7 macro instead.
 
 The make targets are listed below.
 
 | Target | What it runs |
 |---|---|
-| `make ci` | `lint`, `elab`, `test`, `test-long` and `formal`: the command that CI runs |
+| `make ci` | `lint`, `elab`, `coverage`, `test-long`, `formal` and `mutants`: the command that CI runs |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make elab` | synthesis elaboration check on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every test in `dv/tests/list.txt` in Verilator with assertions on, from random initial state |
-| `make test-sim` | the same list in the team simulator |
-| `make synth` | synthesis of both builds on ASAP7, slow corner, 480 MHz |
+| `make coverage` | the same list, built once with line, branch and cover-point coverage, then the report against 90 % and the cover points of `doc/test_plan.rst` |
+| `make coverage-report` | the coverage report alone, on the data of an earlier `make coverage` |
+| `make test-sim` | the test list in the team simulator |
 | `make test-long` | the two 64 ms tests in the team simulator |
-| `make formal` | SymbiYosys proofs in `formal/`, then their concurrent SVA in the simulator |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each on a copy (not in CI yet) |
-| `make coverage` | the test list once, built with line and cover-point coverage, then the report of `doc/test_plan.rst` section 2 (not in CI yet) |
-| `make coverage-report` | the coverage report alone, on the data of an earlier `make coverage` (or of `COVERAGE=1 make test` with `COV_OUT=build/tests/verilator`) |
+| `make formal` | SymbiYosys proofs in `formal/` (see `formal/README.rst`), then their concurrent SVA in the simulator |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv`, each on a copy (see `dv/mutants/README.rst`) |
+| `make synth` | synthesis of both builds on ASAP7, slow corner, 480 MHz |
+| `make pnr` | layout of the base build and of the tracker units on ASAP7 at the WC and BC corners, the figure report and the equivalence proof of each routed netlist (outside CI) |
+| `make netlist-checks` | a top-level test and the start from X of the synthesized base netlist (outside CI) |
 
-The team tools and their versions are listed in `tools/README.rst`.
+The team tools, their versions and which tool runs each step are listed in
+`tools/README.rst`.
 
-## 4. Measured results
+## 4. Device model
+
+The testbench's scheduler and DRAM models use the values below. The windows
+and thresholds are the reset values of the registers (section 8.3 of the
+interface specification) unless a test programs its own, and tRC is the bank
+closing time of the scheduler model (`T_RC` in `dv/tb/crn_tb_pkg.sv`).
+
+| Value | Cycles or count | Note |
+|---|---|---|
+| tRFC all-bank (TRFC_AB) | 168 | 350 ns at 480 MHz |
+| tRFC same-bank (TRFC_SB) | 63 | |
+| tRFM all-bank (TRFM_AB) | 168 | |
+| tRFM same-bank (TRFM_SB) | 63 | |
+| tVRR (TVRR) | 23 | |
+| tRC | 22 | also the ACT spacing of the hammer tests |
+| RAA_IMT | 64 | 24 in dr1_vrr_ceiling, 40 in the accounting probes |
+| RAA_MMT | 192 | 48 in dr1_vrr_ceiling |
+| REF_DEC | 64 | |
+| RFM_DEC | 64 | |
+
+The tracker tests have no fixed row-hammer threshold. The device model checks
+every aggressor and victim pair against the bound *B* of section 11.7 of the
+interface specification, rounded up, with *N* the activations of the bank
+counted by the model over the run: *B* = 436 + *N* / 16 at TRK_PERIOD 64 and
+BLAST_RADIUS 2. After a commit that changes TRK_PERIOD or BLAST_RADIUS, *B*
+takes the largest values in force since the table's last reset. Each
+tracker test also checks that its hot rows pass the same threshold when VRRs
+are ignored, so the check can fail. hot_rows, for example, reports a worst
+unmitigated pair of 4,154 activations (seed 1).
+
+## 5. Measured results
 
 The figures below were measured on this revision. Each row names the make
 target and test that produced it. Targets are the requirement figures.
@@ -100,67 +137,111 @@ target and test that produced it. Targets are the requirement figures.
 |---|---|---|---|
 | REFab per rank in 30,720,000 cycles at TREFI 3,750.0 | exactly 8,192 | 8,192 on each of 4 ranks | `make test-long`, window_64ms_ab |
 | per-bank rounds per rank in the same span | exactly 8,192 | 8,192 (32,768 REFsb) on each rank | `make test-long`, window_64ms_pb |
-| refresh-busy time, saturated all-bank, 1x, TREFI 3,744 | 4.49 % +/- 0.05 | 4.485 % to 4.488 % per rank | `make test`, busy_fraction_1x |
+| refresh-busy time, saturated all-bank, 1x, TREFI 3,744 | 4.49 % +/- 0.05 | 4.486 % to 4.488 % per rank (seeds 1 and 2) | `make test`, busy_fraction_1x |
 | refresh-busy time, saturated all-bank, 2x | 8.97 % +/- 0.05 | 8.974 % per rank | `make test`, busy_fraction_2x |
-| ACT requests blocked by refresh, per-bank mode, random reads at 1x | at most 2 % | 1.46 % of 153,577 | `make test`, per_bank_reads |
+| ACT requests blocked by refresh, per-bank mode, random reads at 1x | at most 2 % | 1.47 % of 153,654 | `make test`, per_bank_reads |
 | cycles with every bank of an active per-bank rank blocked | none | none | `make test`, per_bank_reads, dr3_pb_backlog |
-| RAA count, one bank, every bank of a rank, and all ranks hammered at one ACT per 22 cycles | never above RAA_MMT | never above RAA_MMT | `make test`, rfm_hammer |
-| refresh-busy time, saturated all-bank, 1x, tracker build with hot rows | 4.49 % +/- 0.05 | 4.487 % to 4.488 % per rank, 30,917 VRRs in the run | `make test`, busy_fraction_1x (tracker) |
-| ACT requests blocked by refresh, per-bank mode, random reads at 1x, tracker build with hot rows | at most 2 % | 1.14 % of 237,603 | `make test`, per_bank_reads (tracker) |
+| RAA count, one bank, every bank of a rank, and all ranks hammered at one ACT per 22 cycles | never above RAA_MMT | never above RAA_MMT | `make test`, rfm_hammer, rfm_hammer_rank, rfm_hammer_all |
+| refresh-busy time, saturated all-bank, 1x, tracker build with hot rows | 4.49 % +/- 0.05 | 4.487 % to 4.488 % per rank, 30,902 VRRs in the run | `make test`, busy_fraction_1x (tracker) |
+| ACT requests blocked by refresh, per-bank mode, random reads at 1x, tracker build with hot rows | at most 2 % | 1.17 % of 237,269 | `make test`, per_bank_reads (tracker) |
 | cycles with every bank of an active per-bank rank blocked, tracker build, tracker blocks included | none | none | `make test`, per_bank_reads (tracker) |
 | RAA count, all ranks hammered, tracker build with hot rows | never above RAA_MMT | never above RAA_MMT (192) | `make test`, rfm_hammer_all (tracker) |
 | highest RAA count, R = 4 with RFM withheld (tracker build) | at most RAA_MMT (48) | 48 | `make test`, dr1_vrr_ceiling |
 | rows over the device threshold, 16 aggressors per bank with decoys | none | none | `make test`, hot_rows |
 | VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.85 % mean, 0.92 % worst bank | `make test`, vrr_overhead |
-| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (782 of 782), 100.0 % branches (306 of 306) | `make coverage` |
-| line and branch coverage of the RTL, tracker build | 90 % each | 99.5 % lines (1,034 of 1,039), 99.5 % branches (381 of 383) | `make coverage` |
-| cover points of `doc/test_plan.rst` | every point hit | 70 of 71 hit, 2 listed unreachable | `make coverage` |
-| setup slack at 480 MHz, base build, ASAP7 slow corner | >= 0 | +9.4 ps (estimate with layout wires), 38,613 cells | `make synth` |
-| setup slack at 480 MHz, tracker build | >= 0 | +43.2 ps (estimate with layout wires), 116,344 cells | `make synth` |
+| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (790 of 790), 100.0 % branches (310 of 310) | `make coverage` |
+| line and branch coverage of the RTL, tracker build | 90 % each | 99.8 % lines (1,047 of 1,049), 99.7 % branches (388 of 389) | `make coverage` |
+| cover points of `doc/test_plan.rst` | every point hit | 71 of 71 hit, 2 more listed unreachable with their reason | `make coverage` |
+| mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 25 killed, 4 proved equivalent, 1 waived (m30) | `make mutants` |
+| proofs | every task passes | 56 of 56 SymbiYosys tasks, and 15 of 15 simulator runs of their SVA | `make formal` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build | >= 0 | +3.7 ps (estimate with layout wires), 38,673 cells | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build | >= 0 | +43.4 ps (estimate with layout wires), 119,803 cells | `make synth` |
 
-Synthesis reports a second, ideal-clock figure before its repair step
-(-136 ps base, -247 ps tracker). The positive figures above are after repair,
-with estimated wires. Place and route has not been run, so neither figure is a
-signed-off timing result.
+Synthesis reports two figures. The one in the table is its estimate with
+layout wires after its repair step. The other is the ideal-clock slack before
+repair: +9.7 ps for the base build and -203.5 ps for the tracker build. The worst path of the tracker build runs from RAA_MMT
+through the VRR eligibility of the accounting unit into the candidate row of
+the victim generator.
 
-## 5. Known issues
+## 6. Layout and netlist checks
+
+`make pnr` lays out the base build whole. The tracker build (about 116,000
+cells) is above the 40,000 cells of a whole run, so its tracker is laid out
+unit by unit: the table pipeline of one rank with its 13 register-file macros,
+and the victim generator of one rank. The four copies of each differ only in
+their rank number, and the rest of the tracker build is the base logic.
+`doc/layout.rst` gives the reasons and where this stops holding. Every run
+uses `syn/pnr/config.mk` and `syn/crn.sdc`, 480 MHz, with separate minimum and
+maximum delays on every port.
+
+The figures of the runs are listed below. Slack is the worst over all paths.
+
+| Run | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
+|---|---|---|---|---|---|---|---|---|
+| base | 43,015 | 5,482.5 | +355.0 ps | +65.5 ps | +605.8 ps | +26.7 ps | 0 | 0 |
+| trk_pipe | 13,224 | 2,951.2 | +180.6 ps | +57.8 ps | +528.3 ps | +25.2 ps | 0 | 0 |
+| vrr_gen | 5,552 | 728.0 | +57.1 ps | +59.4 ps | +460.9 ps | +15.9 ps | 0 | 0 |
+
+The pass criteria are every net routed, no router DRC violation and no
+negative setup or hold slack at either corner. Every run meets them (`make pnr`).
+
+| Check | Target | Result |
+|---|---|---|
+| equivalence of each routed netlist with its RTL | proved | proved for base, trk_pipe and vrr_gen (`make pnr`) |
+| `deadline_ab_short` on the synthesized base netlist | passes | passed (`make netlist-checks`, gate-test) |
+| start from X of the synthesized base netlist: `req_valid`, `blocked`, `sr_ack`, `pready`, `pslverr`, `irq` known after reset | known | every output known in each of the 64 cycles after reset (`make netlist-checks`, gate-xstart) |
+
+## 7. Release status
+
+Release 1.0 needs every feature, no known data corruption or hang, and the
+layout, equivalence and netlist checks run on the release revision. This
+revision is 0.9 because two known issues of section 8 stand against a
+release: the engine-only reset in per-bank mode can repeat a same-bank set
+within the DRAM's refresh round, and the tracker's activation bound protects
+only devices whose threshold is above the N/16 term of section 11.7 of the
+interface specification.
+
+`.ci/run` on a clean clone, with an empty HOME, took 32 minutes 16 seconds
+on an 8-core machine and used 10,490 seconds of processor time (user and
+system). It was not run on 2 cores. By its processor time alone it needs at
+least 87 minutes there, which is inside the 120-minute limit of a CI run but
+leaves little room.
+
+## 8. Known issues
 
 Each line gives the issue and its reason. Tests that fail for a listed reason
 stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
 
-- `reset_traffic` seed 2 of the tracker build fails: after an engine-only
-  reset in per-bank mode the engine starts with an empty round (interface
-  specification, section 7.2), while the DRAM's round still holds the sets
-  refreshed before the reset, and the rank checker sees set 1 of rank 0
-  refreshed twice in one round (cycle 161,226). The specification does not
-  say how an engine reset meets a partial round. The test passed before only
-  because of where its resets fell; the register sweep after each reset moved
-  the later commands.
-- `refresh_pullin_zero` (refresh unit testbench) fails by design of the
-  specification change: it drives PULLIN_MAX = 0, which the register unit now
-  refuses, because settling from a balance of 1 ends at -3.
+- `reset_traffic` seed 2 of the tracker build fails. After an engine-only
+  reset in per-bank mode the engine starts with an empty round (section 7.2
+  of the interface specification), while the DRAM's round still holds the
+  sets refreshed before the reset, so the rank checker sees set 1 of rank 0
+  refreshed twice in one DRAM round. The specification has no rule for a
+  partial device round after a reset of the engine alone. A fix that was not
+  built is to make the first refresh after the conservative start in
+  per-bank mode a REFab, which completes the device's round.
+- The tracker's activation bound contains the growth of the table minimum
+  (bank ACTs / 16) since a row's last mitigation, as derived in
+  `doc/tracker.rst`. Over a full 64 ms window at the maximum ACT rate that term
+  is about 87,000, so the tracker protects only devices whose threshold is
+  above it. The tests set the threshold from the bound for their own length.
+- `refresh_pullin_zero` (refresh unit testbench) fails. It drives
+  PULLIN_MAX = 0, which the register unit refuses, because settling from a
+  balance of 1 ends at -3.
 - The 2 % limit on ACT requests blocked by refresh is met at 1x only. At 2x the
   REFsb windows alone cover 3.4 % of each bank's time, and a run with random
   rates measured 2.19 %.
 - The VRR overhead target has no stated traffic level. At the reset values
   the VRR busy time is about 1.53 times the ACT rate per bank per cycle, so
   the 1 % line is crossed at about one ACT per 153 cycles per bank.
-- The tracker's activation bound contains the growth of the table minimum
-  (bank ACTs / 16) since a row's last mitigation, as derived in
-  `doc/tracker.rst`. Over a full 64 ms window at the maximum ACT rate that term
-  is about 87,000, so the tracker protects only devices whose threshold is
-  above it. The tests set the threshold from the bound for their own length.
 - The two 64 ms tests run in the team simulator only (`make test-long`, about
-  14 minutes each). The Verilator build of the full testbench runs at about
-  6,900 cycles per second of CPU time (`make test`, busy_fraction_1x), so one
-  64 ms test of 30,720,000 cycles would take it about 75 minutes.
+  10 to 14 minutes each). The Verilator build of the full testbench runs at
+  about 7,000 cycles per second, so one 64 ms test would take it over an hour.
 - In Verilator the ACT-lane logic and the accounting and guard logic behind
-  it are evaluated at both clock edges. Test sequences write settings of the
-  scheduler model (ready mode, injected ACTs), so Verilator evaluates that
-  logic whenever a process resumes, including the clock process at the
-  falling edge. These functions took about a quarter of the run time in a
-  profile of busy_fraction_1x, so one evaluation per cycle would save about
-  an eighth.
+  it are evaluated at both clock edges, because test sequences write settings
+  of the scheduler model and Verilator evaluates that logic whenever a
+  process resumes. One evaluation per cycle would save about an eighth of the
+  run time.
 - The tracker keeps one ACT per rank per cycle: of two ACTs to one rank in one
   cycle (a protocol error) lane 1 is not entered into the table.
 - In the tracker build the top-level tests of the base build run with TRK_EN
@@ -168,33 +249,31 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   (`+TRK_OFF` turns this off). Under VRR overload the tracker can hold every
   bank that refresh leaves free (section 11.3 of the interface
   specification), so the rank checker counts cycles with every bank of a rank
-  blocked with the tracker's help and only `per_bank_reads` fails on them.
-- Mutants (`make mutants`, deliberate test bugs on copies): of the 30 rows of
-  `dv/mutants/table.tsv`, 24 were killed by their unit tests and 6 survived:
-  m09 (`crn_vrr_gen` held-candidate switch) and five reset-value faults (m17,
-  m26 in the credit timer, m21, m29 in the refresh sequencer, m30 in the tracker
-  pipeline). None has a new test or an equivalence proof yet, so the target is
-  not in CI.
+  blocked with the tracker's help, and only `per_bank_reads` fails on them.
+- A VRR activation cancelled by a lane ACT, a VRR queued at self-refresh entry
+  or at disable, and a ROW_MAX commit are reached by the tracker unit tests
+  but not by a top-level test.
+- Mutant row m30 (reset value of a tracker pipeline register that is read
+  only with a valid bit cleared by the same reset) is waived: its equivalence
+  proof did not finish. The other 29 rows are killed by their tests or proved
+  equivalent (`dv/mutants/README.rst`).
 - The bounded-balance proof of the credit timer runs at a reduced TREFI
-  (16.0 to 17.0 cycles); at full scale it did not finish. Per-bank mode,
-  self-refresh and the URGENT_LATE timer are not in the proofs.
-- The cover point c_trk_normalize (every count of a table at 32,768 or more)
-  needs about 16 x 2^15 table updates of one bank. The table pipeline bench's
-  normalize test (`dv/unit/crn_trk_pipe_tb.sv`) makes them in 4,238,520
-  cycles and is in the CI list. Run alone with `COVERAGE=1 dv/run_tests.sh
-  verilator` it passed in 18 s, and `make coverage-report` on that run counts
-  the point hit. The full `make coverage` run has not been repeated since, so
-  the cover-point figure above is still that of the run without this test. The
-  tracker unit bench's normalize test, which reaches normalization in the
-  full tracker, stays in the long list and has not been run.
+  (16.0 to 17.0 cycles, per-bank task at 32.0); at full scale it did not
+  finish. The proofs and their reductions are listed in `formal/README.rst`.
+- Coverage exclusions, each with its reason, are in
+  `dv/coverage/exclusions.txt`. The balance saturation at 127 and the age
+  saturation at 63 in the credit timer are reachable only by a scheduler that
+  breaks the urgent rule for many slots, and the specification gives no value
+  for them.
 - dr10_spacing_error turns two tracker assertions off with `$assertoff` over
   its error window. In Verilator no cover point of the block was counted over
   that window, so the other assertions are probably off there too.
-- Exclusions from the coverage figures, each with its reason, are in
-  `dv/coverage/exclusions.txt`. The balance saturation at 127 in the credit
-  timer is reachable by a scheduler that breaks the urgent rule for over 100
-  slots, and the specification gives no value for it.
-- Not run yet: place and route (`make pnr`),
-  equivalence of a routed netlist, a gate-level test and the start from X of
-  the synthesized netlist. The per-landing CI took 33 minutes on a loaded
-  machine, above its ten-minute aim, mainly because of the 64 ms tests.
+- The tracker units' layout runs time the input `vrr_ok` at 30 % of the
+  period, which the full design has not been shown to meet. Its path is the
+  worst of the full tracker build in synthesis.
+- The gate-level checks run without timing on typical-corner cell models, one
+  test and one seed, without the bound assertions.
+- CI fits a 2-core machine only with little room (section 7). Most of its
+  processor time goes to the coverage build and run of both top-level
+  testbenches, the 30 mutant builds, the 64 ms tests and the 32 bank tasks of
+  the guard proof.
