@@ -113,8 +113,8 @@ closing time of the scheduler model (`T_RC` in `dv/tb/crn_tb_pkg.sv`).
 | tRFM same-bank (TRFM_SB) | 63 | |
 | tVRR (TVRR) | 23 | |
 | tRC | 22 | also the ACT spacing of the hammer tests |
-| RAA_IMT | 64 | 24 in dr1_vrr_ceiling, 40 in the accounting probes |
-| RAA_MMT | 192 | 48 in dr1_vrr_ceiling |
+| RAA_IMT | 64 | lower in the accounting tests and dr1_vrr_ceiling (24) |
+| RAA_MMT | 192 | 16 to 48 in the accounting tests, 48 in dr1_vrr_ceiling |
 | REF_DEC | 64 | |
 | RFM_DEC | 64 | |
 
@@ -131,7 +131,9 @@ unmitigated pair of 4,154 activations (seed 1).
 ## 5. Measured results
 
 The figures below were measured on this revision. Each row names the make
-target and test that produced it. Targets are the requirement figures.
+target and test that produced it. Targets are the requirement figures. In CI
+the test list runs once, inside `make coverage`, and the test figures below
+come from that run; `make test` runs the same list without coverage.
 
 | Figure | Target | Measured | Target and test |
 |---|---|---|---|
@@ -159,13 +161,13 @@ target and test that produced it. Targets are the requirement figures.
 
 Synthesis reports two figures. The one in the table is its estimate with
 layout wires after its repair step. The other is the ideal-clock slack before
-repair: +9.7 ps for the base build and -203.5 ps for the tracker build. The worst path of the tracker build runs from RAA_MMT
-through the VRR eligibility of the accounting unit into the candidate row of
-the victim generator.
+repair: +9.7 ps for the base build and -203.5 ps for the tracker build. The
+worst path of the tracker build runs from RAA_MMT through the VRR eligibility
+of the accounting unit into the candidate row of the victim generator.
 
 ## 6. Layout and netlist checks
 
-`make pnr` lays out the base build whole. The tracker build (about 116,000
+`make pnr` lays out the base build whole. The tracker build (about 120,000
 cells) is above the 40,000 cells of a whole run, so its tracker is laid out
 unit by unit: the table pipeline of one rank with its 13 register-file macros,
 and the victim generator of one rank. The four copies of each differ only in
