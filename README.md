@@ -203,11 +203,11 @@ within the DRAM's refresh round, and the tracker's activation bound protects
 only devices whose threshold is above the N/16 term of section 11.7 of the
 interface specification.
 
-`.ci/run` on a clean clone, with an empty HOME, took 32 minutes 16 seconds
-on an 8-core machine and used 10,490 seconds of processor time (user and
-system). It was not run on 2 cores. By its processor time alone it needs at
-least 87 minutes there, which is inside the 120-minute limit of a CI run but
-leaves little room.
+`.ci/run` on a clean clone of this revision, with an empty HOME, passed in
+32 minutes 5 seconds on an 8-core machine and used 10,839 seconds of
+processor time (user and system). It was not run on 2 cores. By its processor
+time alone it needs at least 90 minutes there, which is inside the 120-minute
+limit of a CI run but leaves little room.
 
 ## 8. Known issues
 
