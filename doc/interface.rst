@@ -173,7 +173,10 @@ In every cycle in which ``req_valid`` is high:
 * The rank is in the ACTIVE or SETTLING state (section 7).
 * For a rank in per-bank refresh mode, a REFsb or RFMsb is never presented
   while another set of the same rank is inside a REFsb, REFab, RFMsb or RFMab
-  window, and an RFMab is never presented.
+  window, and an RFMab is never presented. A REFab is presented in per-bank
+  mode only as the start refresh of a conservative start (section 7.2).
+* From a conservative start of a rank until its start refresh is handshaken,
+  no REFsb of the rank is presented.
 * Within one rank at most one refresh command is outstanding: a refresh
   candidate is not presented again before its issue has been accounted.
 
@@ -225,9 +228,13 @@ new value. In the first such cycle the mask still follows the old value.
 When a rank is forced (section 6.3), the banks of its forced refresh are
 blocked from the cycle after the refresh becomes forced until the window of
 its handshake takes over. In all-bank mode these are all 32 banks of the rank,
-in per-bank mode the 8 banks of the chosen set. A rank therefore has at most
-one set draining and at most one other set in a window in per-bank mode, and
-at least 16 of its banks stay usable whatever the refresh state.
+in per-bank mode the 8 banks of the chosen set. The start refresh of a
+conservative start (section 7.2) is a REFab in either mode and drains all 32
+banks. Outside that start a rank in per-bank mode has at most one set draining
+and at most one other set in a window, so at least 16 of its banks stay usable
+whatever the refresh state. From a conservative start until the window of the
+start refresh ends, every bank of the rank can be blocked, as it was in
+OPENING.
 
 5. ACT monitor and activation accounting
 ========================================
@@ -250,7 +257,7 @@ own, so one ACT can raise several errors (section 9). For two ACTs to one rank
 in one cycle the error is charged to lane 1. For two ACTs to one bank in one
 cycle the spacing error is charged to lane 1 as well. ``pending_banks`` and the
 lanes are sampled every cycle; ``pending_banks`` is registered on entry and
-only steers preferences.
+only steers the per-bank set choice and postponement (section 6.4).
 
 5.2 RAA counters
 ----------------
@@ -365,13 +372,20 @@ all-bank (AB) and per-bank (PB) conditions.
 Class  Name         Condition                                                                req_urgent
 =====  ===========  =======================================================================  ============
 3      forced       ``owed`` >= FORCE_LEVEL, or any age >= FORCE_LEVEL + 4, or SETTLING      1
-                    with work left (section 7.3)
-1      due          AB: ``owed`` >= 4. PB: ``owed`` >= 1                                      0
+                    with work left (section 7.3), or the start refresh of a conservative
+                    start not yet handshaken (section 7.2)
+1      due          AB: ``owed`` >= 4. PB: ``owed`` >= DUE_LEVEL, or ``owed`` >= 1 and a      0
+                    set not yet refreshed this round has no bank pending
 0      pull-in      AB: no bank of the rank pending and ``owed`` - 4 >= -4 * PULLIN_MAX.      0
                     PB: the chosen set has no bank pending and ``owed`` - *n* >= -4 *
                     PULLIN_MAX, where *n* is the number of sets not yet refreshed this
                     round
 =====  ===========  =======================================================================  ============
+
+The per-bank due level is DUE_LEVEL = max(1, FORCE_LEVEL - 4). Below it a
+rank with postponed credit waits for a set with nothing pending, and only as
+credit runs out does it refresh a set with pending banks (section 6.4). The
+pending terms of the table are taken as section 6.4 states.
 
 Class 2 belongs to RFM for a bank at the ceiling and to VRR of a held bank.
 FORCE_LEVEL is at most 4 * POSTPONE_MAX - 4, so a forced refresh always has at
@@ -383,13 +397,27 @@ forced until the command that ends the condition is handshaken.
 
 In per-bank mode each round refreshes every set exactly once, in any order.
 The round ends when all four sets are done, and this is the rank's round
-boundary. A REFab completes a round at once. Among the sets not yet done, the
-sequencer prefers a set with no pending bank, then the set with the fewest
-pending banks, with a rotating tie break. A forced rank takes the not-yet-done
-set with the largest age (rotating tie break), keeps that choice until it is
-issued, and drains it (section 4.3). The set with the largest age is always one
-not yet done in the current round, because every done set was refreshed after
-every set that is still open.
+boundary. A REFab completes a round at once. The engine's round (shown in
+RANK_STATUS.ROUND_DONE) is updated by every REFsb and REFab handshake of the
+rank in either mode, is emptied while the rank is DISABLED or OPENING, and is
+otherwise kept, also across self-refresh and commits.
+
+A set is pending when any of its 8 banks is high in ``pending_banks``. The set
+choice and the pending terms of section 6.3 in cycle *t* use
+``pending_banks`` of cycle *t* - 2. Among the sets not yet done, a class 0 or
+class 1 candidate takes the set with the fewest pending banks, with a rotating
+tie break, so a set with no pending bank is taken whenever one is left. Below
+DUE_LEVEL the class-1 candidate exists only while such a set is left, so a due
+REFsb is postponed while every open set has work pending. At or above
+DUE_LEVEL it goes to the open set with the fewest pending banks.
+
+A forced rank takes the not-yet-done set with the largest age (rotating tie
+break), keeps that choice until it is issued, and drains it (section 4.3). The
+set with the largest age is always one not yet done in the current round,
+because every done set was refreshed after every set that is still open.
+
+From a conservative start until its start refresh is handshaken, the rank's
+candidate is that REFab (section 7.2) whatever the refresh mode.
 
 6.5 Arbitration
 ---------------
@@ -425,6 +453,45 @@ Class 3 is served ahead of class 2, and the 4-slot margin below the hard limit
 (1,872 cycles at 2x) covers 16 class-2 commands and 4 class-3 commands at 48
 cycles each (960 cycles) with room to spare.
 
+6.7 DRAM round
+--------------
+
+The DRAM keeps, per rank, the sets refreshed by REFsb since its round began.
+The rank checker of the testbench holds every handshake to the following
+rules, and the engine never breaks them.
+
+=========================================================  ======================================================
+Event at the DRAM                                          Effect on the DRAM's round
+=========================================================  ======================================================
+REFsb to a set not in the round                            the set is added, and the round ends (empty) when all
+                                                           four sets are in it
+REFsb to a set already in the round                        error
+REFab                                                      every set is refreshed and the round ends, whatever
+                                                           it holds
+RFMab, RFMsb, VRR                                          no effect
+Mode commit, self-refresh entry and exit, reset of the     the round is kept
+engine alone
+=========================================================  ======================================================
+
+The engine's round (section 6.4) equals the DRAM's in every cycle, except from
+a conservative start until its start refresh is handshaken. Both follow the
+same handshakes by the same rules, and a REFsb is presented only for a set not
+in the engine's round. The rules are met in the following cases as well.
+
+* At a conservative start the engine's round is empty and the DRAM's is
+  unknown. No REFsb is presented until the start REFab, which ends the DRAM's
+  round, so both are empty after it (section 7.2). This covers a reset of the
+  engine alone.
+* A rank is settled only with its round empty (section 7.3), so the DRAM enters
+  self-refresh with an empty round and both rounds are empty at the exit. A
+  rank that entered SELF_REFRESH from DISABLED leaves it through OPENING and
+  makes a conservative start.
+* A commit loads only at a round boundary (section 8.1), so a mode change
+  meets an empty round. A request of the old mode that is loaded into the
+  output register in the load cycle is issued after the load (section 8.1).
+  Both rounds follow its handshake alike, and a REFsb issued in all-bank mode
+  leaves a round that the rank's next REFab ends.
+
 7. Rank life cycle
 ==================
 
@@ -457,6 +524,15 @@ accumulator at zero, the round empty, and every RAA count at RAA_MMT. A reset
 of the engine alone, with the scheduler and DRAM running, therefore loses no
 protection.
 
+At a conservative start the DRAM's round (section 6.7) is unknown, so the
+rank's first refresh, the start refresh, is a REFab in either refresh mode. It
+is class 3 from the start until its handshake, whatever the balance and a
+commit in between, and it drains all 32 banks of the rank (section 4.3). It
+consumes 4 slots like every REFab and ends whatever round the DRAM holds, and
+the engine's round is empty after it. Until it is handshaken no REFsb of the
+rank is presented. Every rank leaving OPENING makes a conservative start,
+including a rank that entered SELF_REFRESH from DISABLED.
+
 Clearing a RANK_EN bit of an ACTIVE rank starts SETTLING, after which the rank
 is DISABLED. Clearing it in OPENING disables the rank at once. Clearing it in
 SELF_REFRESH takes effect when ``sr_req`` falls.
@@ -472,7 +548,7 @@ stays ACTIVE.
 
 In SETTLING the rank's RFM and VRR candidates are ignored, a request of the
 rank waiting at the port turns urgent, and the refresh candidate is class 3
-while ``owed`` > 0 or, in per-bank mode, the round is not complete. The rank is
+while ``owed`` > 0 or the round is not empty. The rank is
 settled when ``owed`` <= 0, the round is empty, no request of the rank is in
 the output register or was handshaken in the previous cycle, and no window of
 the rank is open. Then the rank enters SELF_REFRESH and ``sr_ack`` rises in
