@@ -115,6 +115,16 @@ c_rv5_vrr_entered                 VRR activation written into the table         
 c_rv6_reservation_blocks          the reserved count alone takes a waiting VRR's bank to RAA_MMT      dr1_vrr_ceiling
 ================================  ==================================================================  ========================
 
+Row L4 of the later findings and the per-bank postponement of the interface
+specification (section 6.4) have the following points.
+
+================================  ==================================================================  ========================
+Cover point                       Event                                                               Test
+================================  ==================================================================  ========================
+c_l4_start_refab_pb               start REFab of a per-bank rank counted after a conservative start   per_bank_reads
+c_pb_due_postponed                due REFsb held back below DUE_LEVEL, every open set pending         per_bank_reads
+================================  ==================================================================  ========================
+
 3.3 Rank states
 ---------------
 
@@ -224,9 +234,11 @@ c_issue_rfmab_1x_pb               RFMab is never presented in per-bank mode (int
 c_issue_rfmab_2x_pb               section 3.3), and MODE refuses RFM_ALL_BANK with REF_PER_BANK
 ================================  ===========================================================================
 
-REFab in per-bank mode and REFsb in all-bank mode are not cover points. The
-sequencer presents only the refresh command of the rank's mode, and a mode
-commit loads only at a round boundary with no request of the rank at the port.
+REFab in per-bank mode and REFsb in all-bank mode are not cover points of
+section 3.4. Apart from the start REFab of a conservative start, which has its
+own point (section 3.2), the sequencer presents only the refresh command of
+the rank's mode, and a mode commit loads only at a round boundary with no
+request of the rank at the port.
 The arbiter's pick register can still hold a refresh candidate of the old mode
 in the cycle after such a commit, and the specification counts its slots in
 either mode (section 6.1). No test aims at that cycle, so the case is not

@@ -74,8 +74,10 @@ module crn_refresh_seq_formal
   // ---------------------------------------------------------------------------
   logic                 cand_valid;
   logic                 cand_forced;
+  logic                 cand_all_bank;
   logic [SET_WIDTH-1:0] cand_set;
   logic                 cand_shape;
+  logic                 start_shape;
 
   function automatic logic [SET_WIDTH-1:0] first_set(input logic [BANKS-1:0] banks);
     logic [SET_WIDTH-1:0] set;
@@ -88,10 +90,12 @@ module crn_refresh_seq_formal
     return set;
   endfunction
 
-  assign cand_valid  = cand_bus.valid[0];
+  assign cand_valid = cand_bus.valid[0];
   assign cand_forced = cand_valid && (cand_bus.klass[0] == CLASS_FORCED);
-  assign cand_set    = first_set(cand_bus.banks[0]);
-  assign cand_shape  = (cand_bus.cmd[0] == CMD_REFSB) && (cand_bus.banks[0] == set_banks(cand_set));
+  assign cand_set = first_set(cand_bus.banks[0]);
+  assign cand_all_bank = (cand_bus.cmd[0] == CMD_REFAB);
+  assign cand_shape = (cand_bus.cmd[0] == CMD_REFSB) && (cand_bus.banks[0] == set_banks(cand_set));
+  assign start_shape = cand_all_bank && (cand_bus.banks[0] == '1) && cand_forced;
 
   // ---------------------------------------------------------------------------
   // Arbiter and scheduler model
@@ -105,7 +109,9 @@ module crn_refresh_seq_formal
   // refresh event.
   logic                 out_valid_q;
   logic                 out_forced_q;
+  logic                 out_all_bank_q;
   logic [SET_WIDTH-1:0] out_set_q;
+  logic [    BANKS-1:0] out_banks;
   logic                 handshake;
   logic                 ev_valid_q;
   cmd_e                 ev_cmd_q;
@@ -133,12 +139,21 @@ module crn_refresh_seq_formal
       ev_valid_q <= handshake || other_event;
     end
     if (taken) begin
-      out_forced_q <= cand_forced;
-      out_set_q    <= cand_set;
+      out_forced_q   <= cand_forced;
+      out_all_bank_q <= cand_all_bank;
+      out_set_q      <= cand_set;
     end
-    ev_cmd_q   <= handshake ? CMD_REFSB : cmd_e'(other_cmd);
-    ev_banks_q <= handshake ? set_banks(out_set_q) : other_banks;
+    if (!handshake) begin
+      ev_cmd_q <= cmd_e'(other_cmd);
+    end else if (out_all_bank_q) begin
+      ev_cmd_q <= CMD_REFAB;
+    end else begin
+      ev_cmd_q <= CMD_REFSB;
+    end
+    ev_banks_q <= handshake ? out_banks : other_banks;
   end
+
+  assign out_banks            = out_all_bank_q ? '1 : set_banks(out_set_q);
 
   assign issue_bus.hs         = handshake;
   assign issue_bus.ev_valid   = ev_valid_q;
@@ -148,9 +163,9 @@ module crn_refresh_seq_formal
   assign issue_bus.ev_row     = '0;
   assign issue_bus.req_valid  = out_valid_q;
   assign issue_bus.req_urgent = out_forced_q;
-  assign issue_bus.req_cmd    = CMD_REFSB;
+  assign issue_bus.req_cmd    = out_all_bank_q ? CMD_REFAB : CMD_REFSB;
   assign issue_bus.req_rank   = '0;
-  assign issue_bus.req_banks  = set_banks(out_set_q);
+  assign issue_bus.req_banks  = out_banks;
   assign issue_bus.req_row    = '0;
 
   // ---------------------------------------------------------------------------
@@ -189,35 +204,48 @@ module crn_refresh_seq_formal
   // candidate until a REFsb of that set is counted or the rank is idle.
   logic [REFRESH_SETS-1:0]                done_q;
   logic [REFRESH_SETS-1:0]                done_hit;
+  logic                                   refab_event;
   logic [   SET_WIDTH-1:0]                ev_set;
   logic                                   lock_q;
   logic [   SET_WIDTH-1:0]                lock_set_q;
   logic [REFRESH_SETS-1:0][AGE_WIDTH-1:0] age_seen_q;
   logic [REFRESH_SETS-1:0]                covered;
 
-  assign ev_set   = first_set(ev_banks_q);
-  assign done_hit = done_q | (ref_event ? (REFRESH_SETS'(1) << ev_set) : '0);
+  assign refab_event = ref_event && (ev_cmd_q == CMD_REFAB);
+  assign ev_set      = first_set(ev_banks_q);
+  assign done_hit    = done_q | ((ref_event && !refab_event) ? (REFRESH_SETS'(1) << ev_set) : '0);
 
   always_comb begin
-    covered = ref_event ? (REFRESH_SETS'(1) << ev_set) : '0;
+    if (refab_event) begin
+      covered = '1;
+    end else begin
+      covered = ref_event ? (REFRESH_SETS'(1) << ev_set) : '0;
+    end
   end
 
   logic                 lock_next;
   logic [SET_WIDTH-1:0] lock_set;
 
-  assign lock_set  = lock_q ? lock_set_q : cand_set;
-  assign lock_next = (lock_q || cand_forced) && !(ref_event && (ev_set == lock_set)) && runs;
+  // The start refresh is owed from the rank's OPENING state until a REFab
+  // is counted
+  logic                 start_q;
+
+  assign lock_set = lock_q ? lock_set_q : cand_set;
+  assign lock_next = (lock_q || (cand_forced && !start_q))
+                  && !refab_event && !(ref_event && (ev_set == lock_set)) && runs;
 
   always_ff @(posedge clk) begin
     if (!rst_n || idle) begin
       done_q <= '0;
     end else begin
-      done_q <= (&done_hit) ? '0 : done_hit;
+      done_q <= (refab_event || (&done_hit)) ? '0 : done_hit;
     end
     if (!rst_n) begin
-      lock_q <= 1'b0;
+      lock_q  <= 1'b0;
+      start_q <= 1'b0;
     end else begin
-      lock_q <= lock_next;
+      lock_q  <= lock_next;
+      start_q <= (state == RANK_OPENING) || (start_q && !refab_event && runs);
     end
     lock_set_q <= lock_set;
     for (int s = 0; s < REFRESH_SETS; s++) begin
@@ -226,10 +254,47 @@ module crn_refresh_seq_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Balance after this cycle's event and earn, and the due level
+  // ---------------------------------------------------------------------------
+  // The class shown in the next cycle is decided from these and from this
+  // cycle's pending mask.
+  localparam int POST_WIDTH = OWED_WIDTH + 2;
+
+  logic        [           2:0] slots;
+  logic signed [POST_WIDTH-1:0] post_owed;
+  logic signed [POST_WIDTH-1:0] due_level;
+  logic signed [POST_WIDTH-1:0] post_owed_q;
+  logic signed [POST_WIDTH-1:0] due_level_q;
+  logic        [     BANKS-1:0] pending_q;
+  logic                         running_q;
+
+  always_comb begin
+    slots = '0;
+    if (refab_event) begin
+      slots = 3'(SLOTS_PER_ROUND);
+    end else if (ref_event) begin
+      slots = 3'd1;
+    end
+    post_owed = POST_WIDTH'(owed) - POST_WIDTH'(slots) + POST_WIDTH'(earn);
+    due_level = POST_WIDTH'(force_level) - POST_WIDTH'(SLOTS_PER_ROUND);
+    if (due_level < 1) begin
+      due_level = 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    post_owed_q <= post_owed;
+    due_level_q <= due_level;
+    pending_q   <= pending;
+    running_q   <= rst_n && runs;
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   logic check;
   logic oldest;
+  logic below_due;
 
   assign check = !init_q && rst_n;
 
@@ -242,26 +307,39 @@ module crn_refresh_seq_formal
     end
   end
 
+  assign below_due = cand_valid && (cand_bus.klass[0] == CLASS_DUE) && (state == RANK_ACTIVE)
+                  && running_q && (post_owed_q < due_level_q);
+
   always_comb begin
     if (check) begin
+      // Below the due level a due REFsb goes only to a set with nothing
+      // pending
+      a_due_free : assert (!below_due || ((pending_q & cand_bus.banks[0]) == '0));
+
       // The round is the set of sets refreshed since the last boundary
       a_round_exact : assert (rank_bus.round_done[0] == done_q);
 
-      // Candidates are REFsb of one set
-      a_cand_shape : assert (!cand_valid || cand_shape);
+      // Candidates are REFsb of one set, except the forced REFab owed
+      // since a conservative start
+      a_cand_shape : assert (!cand_valid || (start_q ? start_shape : cand_shape));
+
+      // No REFsb is counted while the start refresh is owed
+      a_start_first : assert (!ref_event || refab_event || !start_q);
 
       // No set is refreshed twice in a round, so each is refreshed exactly
       // once before the round ends
-      a_no_repeat : assert (!ref_event || !done_q[ev_set]);
+      a_no_repeat : assert (!ref_event || refab_event || !done_q[ev_set]);
 
       // A forced candidate keeps its set until that set is refreshed
       a_forced_kept : assert (!cand_forced || !lock_q || (cand_set == lock_set_q));
 
       // A newly forced set is the oldest set not yet done
-      a_forced_oldest : assert (!cand_forced || lock_q || oldest);
+      a_forced_oldest : assert (!cand_forced || start_q || lock_q || oldest);
 
       // The taken request and a due event are for a set not yet done
-      l_out_open : assert (!out_valid_q || !done_q[out_set_q]);
+      l_out_open : assert (!out_valid_q || out_all_bank_q || !done_q[out_set_q]);
+      l_out_start : assert (!out_valid_q || !start_q || out_all_bank_q);
+      l_start : assert (start_q == u_seq.g_rank[0].start_q);
       l_lock_open : assert (!lock_q || !done_q[lock_set_q]);
 
       // Induction helpers on the sequencer's own lock
@@ -279,6 +357,10 @@ module crn_refresh_seq_formal
       c_forced_replace : cover (taken && out_valid_q && cand_forced);
       c_forced_other_done : cover (ref_event && lock_q && (ev_set != lock_set_q));
       c_settling_forced : cover (cand_forced && (state == RANK_SETTLING) && (done_q != '0));
+      c_start_refab : cover (refab_event && start_q);
+      c_postponed :
+      cover (running_q && (state == RANK_ACTIVE) && (post_owed_q >= 1)
+                           && (post_owed_q < due_level_q) && !cand_valid);
     end
   end
 

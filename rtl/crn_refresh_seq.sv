@@ -99,16 +99,21 @@ module crn_refresh_seq
     logic                      settle_valid_q;
     logic   [   SET_WIDTH-1:0] pref_set_q;
     logic   [   SET_WIDTH-1:0] forced_set_q;
+    logic                      start_q;
 
     // -------------------------------------------------------------------------
     // Presented candidate
     // -------------------------------------------------------------------------
     // The registered variants are selected by the rank state and mode of this
-    // cycle, because the timer's next state is not visible here.
+    // cycle, because the timer's next state is not visible here. The start
+    // refresh after OPENING is a REFab in either mode, since the DRAM may
+    // hold a partial round that the engine no longer knows.
     logic                      active;
     logic                      settling;
+    logic                      running;
     logic                      out_valid;
     class_e                    out_class;
+    logic                      out_all_bank;
     logic                      out_forced;
     logic   [   SET_WIDTH-1:0] out_set;
     logic   [       BANKS-1:0] out_banks;
@@ -116,6 +121,7 @@ module crn_refresh_seq
     always_comb begin
       active   = (state == RANK_ACTIVE);
       settling = (state == RANK_SETTLING);
+      running  = active || settling;
 
       if (active) begin
         out_valid = per_bank ? pb_valid_q : ab_valid_q;
@@ -125,9 +131,10 @@ module crn_refresh_seq
         out_class = CLASS_FORCED;
       end
 
-      out_forced = out_valid && (out_class == CLASS_FORCED);
-      out_set    = (out_class == CLASS_FORCED) ? forced_set_q : pref_set_q;
-      out_banks  = per_bank ? set_banks(out_set) : '1;
+      out_all_bank = !per_bank || start_q;
+      out_forced   = out_valid && (out_class == CLASS_FORCED);
+      out_set      = (out_class == CLASS_FORCED) ? forced_set_q : pref_set_q;
+      out_banks    = out_all_bank ? '1 : set_banks(out_set);
     end
 
     // -------------------------------------------------------------------------
@@ -162,6 +169,7 @@ module crn_refresh_seq
     logic [REFRESH_SETS-1:0] round_next;
     logic [   SET_WIDTH-1:0] first_next;
     logic                    lock_next;
+    logic                    start_next;
     logic [     SET_WIDTH:0] sets_left;
 
     always_comb begin
@@ -169,7 +177,8 @@ module crn_refresh_seq
       round_hit  = round_q | (ev_refsb ? REFRESH_SETS'(1) << ev_set : '0);
       round_next = (idle || ev_refab || (&round_hit)) ? '0 : round_hit;
       first_next = ev_refsb ? ev_set + SET_WIDTH'(1) : first_q;
-      lock_next  = (lock_q || (out_forced && per_bank)) && !lock_release && (active || settling);
+      lock_next  = (lock_q || (out_forced && !out_all_bank)) && !lock_release && running;
+      start_next = (state == RANK_OPENING) || (start_q && !ev_refab && running);
 
       sets_left  = '0;
       for (int s = 0; s < REFRESH_SETS; s++) begin
@@ -208,9 +217,12 @@ module crn_refresh_seq
     // Deadline classes
     // -------------------------------------------------------------------------
     // Every threshold is evaluated for both values of the timer's earn bit,
-    // which arrives late, and the bit selects at the end.
+    // which arrives late, and the bit selects at the end. Below the due level
+    // a per-bank due REFsb waits for an open set with nothing pending, as a
+    // pull-in does.
     logic signed [ SUM_WIDTH-1:0] owed_base;
     logic signed [ SUM_WIDTH-1:0] force_level;
+    logic signed [ SUM_WIDTH-1:0] due_level;
     logic signed [ SUM_WIDTH-1:0] pullin_floor;
     logic        [   AGE_WIDTH:0] age_force;
     logic signed [ SUM_WIDTH-1:0] owed_case;
@@ -230,6 +242,11 @@ module crn_refresh_seq
       age_force    = (AGE_WIDTH + 1)'(force_cfg) + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
       left_term    = SUM_WIDTH'(sets_left);
 
+      due_level = force_level - SUM_WIDTH'(SLOTS_PER_ROUND);
+      if (due_level < SUM_WIDTH'(1)) begin
+        due_level = SUM_WIDTH'(1);
+      end
+
       case (state)
         RANK_DISABLED: owed_base = '0;
         RANK_OPENING:  owed_base = force_level;
@@ -248,7 +265,7 @@ module crn_refresh_seq
         end
 
         ab_due_case[e] = (owed_case >= SUM_WIDTH'(SLOTS_PER_ROUND));
-        pb_due_case[e] = (owed_case >= SUM_WIDTH'(1));
+        pb_due_case[e] = (owed_case >= due_level) || ((owed_case >= SUM_WIDTH'(1)) && (|free_set));
         ab_pull_case[e] = !(|rank_pending)
                        && ((owed_case - SUM_WIDTH'(SLOTS_PER_ROUND)) >= pullin_floor);
         pb_pull_case[e] = (|free_set) && ((owed_case - left_term) >= pullin_floor);
@@ -266,12 +283,12 @@ module crn_refresh_seq
     class_e pb_class_next;
 
     always_comb begin
-      forced  = forced_case[rank.earn[r]];
+      forced  = forced_case[rank.earn[r]] || start_next;
       ab_due  = ab_due_case[rank.earn[r]];
       pb_due  = pb_due_case[rank.earn[r]];
       ab_pull = ab_pull_case[rank.earn[r]];
       pb_pull = pb_pull_case[rank.earn[r]];
-      settle  = settle_case[rank.earn[r]];
+      settle  = settle_case[rank.earn[r]] || start_next;
 
       if (forced) begin
         ab_class_next = CLASS_FORCED;
@@ -297,6 +314,7 @@ module crn_refresh_seq
         settle_valid_q <= 1'b0;
         pref_set_q     <= '0;
         forced_set_q   <= '0;
+        start_q        <= 1'b0;
       end else begin
         round_q        <= round_next;
         first_q        <= first_next;
@@ -308,6 +326,7 @@ module crn_refresh_seq
         settle_valid_q <= settle;
         pref_set_q     <= pref_set_next;
         forced_set_q   <= forced_set_next;
+        start_q        <= start_next;
       end
     end
 
@@ -316,7 +335,7 @@ module crn_refresh_seq
     // -------------------------------------------------------------------------
     assign cand.valid[r]       = out_valid;
     assign cand.klass[r]       = out_class;
-    assign cand.cmd[r]         = per_bank ? CMD_REFSB : CMD_REFAB;
+    assign cand.cmd[r]         = out_all_bank ? CMD_REFAB : CMD_REFSB;
     assign cand.banks[r]       = out_banks;
     assign cand.row[r]         = '0;
     assign rank.round_done[r]  = round_q;

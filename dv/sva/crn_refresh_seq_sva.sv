@@ -5,23 +5,25 @@
 module crn_refresh_seq_sva
   import crn_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input cfg_t                                           active    [NUM_RANKS],
-    input rank_state_e                                    state     [NUM_RANKS],
-    input logic signed [OWED_WIDTH-1:0]                   owed      [NUM_RANKS],
-    input logic        [ AGE_WIDTH-1:0]                   age       [NUM_RANKS][REFRESH_SETS],
-    input logic        [ NUM_RANKS-1:0][REFRESH_SETS-1:0] round_done,
-    input logic        [ NUM_RANKS-1:0]                   forced,
-    input logic        [ NUM_RANKS-1:0]                   cand_valid,
-    input class_e                                         cand_klass[NUM_RANKS],
-    input cmd_e                                           cand_cmd  [NUM_RANKS],
-    input logic        [ NUM_RANKS-1:0][       BANKS-1:0] cand_banks,
-    input logic        [ NUM_RANKS-1:0][       BANKS-1:0] drain_next,
-    input logic                                           ev_valid,
-    input cmd_e                                           ev_cmd,
-    input logic        [RANK_WIDTH-1:0]                   ev_rank,
-    input logic        [     BANKS-1:0]                   ev_banks
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input cfg_t                                            active    [NUM_RANKS],
+    input rank_state_e                                     state     [NUM_RANKS],
+    input logic signed [ OWED_WIDTH-1:0]                   owed      [NUM_RANKS],
+    input logic        [  NUM_RANKS-1:0]                   earn,
+    input logic        [  AGE_WIDTH-1:0]                   age       [NUM_RANKS][REFRESH_SETS],
+    input logic        [TOTAL_BANKS-1:0]                   pending,
+    input logic        [  NUM_RANKS-1:0][REFRESH_SETS-1:0] round_done,
+    input logic        [  NUM_RANKS-1:0]                   forced,
+    input logic        [  NUM_RANKS-1:0]                   cand_valid,
+    input class_e                                          cand_klass[NUM_RANKS],
+    input cmd_e                                            cand_cmd  [NUM_RANKS],
+    input logic        [  NUM_RANKS-1:0][       BANKS-1:0] cand_banks,
+    input logic        [  NUM_RANKS-1:0][       BANKS-1:0] drain_next,
+    input logic                                            ev_valid,
+    input cmd_e                                            ev_cmd,
+    input logic        [ RANK_WIDTH-1:0]                   ev_rank,
+    input logic        [      BANKS-1:0]                   ev_banks
 );
 
   default clocking cb @(posedge clk);
@@ -48,13 +50,22 @@ module crn_refresh_seq_sva
   endfunction
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-    logic ev_mine;
-    logic presented_forced;
-    int   sets_left;
-    int   owed_value;
-    int   pullin_floor;
-    logic forced_due;
-    cfg_t rank_cfg;
+    logic             ev_mine;
+    logic             presented_forced;
+    int               sets_left;
+    int               owed_value;
+    int               pullin_floor;
+    logic             forced_due;
+    cfg_t             rank_cfg;
+
+    logic             ev_refab;
+    logic             start_q;
+    logic             running_q;
+    logic [BANKS-1:0] pending_q;
+    int               post_owed;
+    int               due_level;
+    int               post_owed_q;
+    int               due_level_q;
 
     always_comb begin
       rank_cfg         = active[r];
@@ -68,7 +79,60 @@ module crn_refresh_seq_sva
         forced_due = forced_due
                   || (int'(age[r][s]) >= int'(active[r].force_level) + SLOTS_PER_ROUND);
       end
+      ev_refab  = ev_mine && (ev_cmd == CMD_REFAB);
+      post_owed = owed_value + int'(earn[r]);
+      if (ev_mine && (ev_cmd == CMD_REFAB)) begin
+        post_owed = post_owed - SLOTS_PER_ROUND;
+      end else if (ev_mine && (ev_cmd == CMD_REFSB)) begin
+        post_owed = post_owed - 1;
+      end
+      due_level = int'(active[r].force_level) - SLOTS_PER_ROUND;
+      if (due_level < 1) begin
+        due_level = 1;
+      end
     end
+
+    // Start refresh owed from OPENING until a REFab of the rank is counted
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        start_q   <= 1'b0;
+        running_q <= 1'b0;
+      end else begin
+        start_q <= (state[r] == RANK_OPENING)
+                || (start_q && !ev_refab
+                    && ((state[r] == RANK_ACTIVE) || (state[r] == RANK_SETTLING)));
+        running_q <= (state[r] == RANK_ACTIVE) || (state[r] == RANK_SETTLING);
+      end
+      post_owed_q <= post_owed;
+      due_level_q <= due_level;
+      pending_q   <= pending[r*BANKS+:BANKS];
+    end
+
+    // -------------------------------------------------------------------------
+    // Start refresh after a conservative start
+    // -------------------------------------------------------------------------
+    a_start_refab :
+    assert property (start_q && cand_valid[r]
+                     |-> (cand_cmd[r] == CMD_REFAB) && (cand_banks[r] == '1)
+                         && (cand_klass[r] == CLASS_FORCED))
+    else $error("rank %0d: start refresh presented as %s", r, cand_cmd[r].name());
+
+    a_start_no_refsb :
+    assert property (ev_mine && (ev_cmd == CMD_REFSB) |-> !start_q)
+    else $error("rank %0d: REFsb counted before the start REFab", r);
+
+    a_start_drain :
+    assert property (start_q && cand_valid[r] && (state[r] == RANK_ACTIVE) && !ev_refab
+                     |-> drain_next[r] == '1);
+
+    // -------------------------------------------------------------------------
+    // Per-bank postponement below the due level
+    // -------------------------------------------------------------------------
+    a_due_free :
+    assert property (cand_valid[r] && (cand_klass[r] == CLASS_DUE) && active[r].ref_per_bank
+                     && (state[r] == RANK_ACTIVE) && running_q && (post_owed_q < due_level_q)
+                     |-> (pending_q & cand_banks[r]) == '0)
+    else $error("rank %0d: due REFsb below the due level to a set with pending banks", r);
 
     // -------------------------------------------------------------------------
     // Exactly once per round
@@ -109,7 +173,7 @@ module crn_refresh_seq_sva
 
     a_cand_shape :
     assert property (cand_valid[r]
-                     |-> active[r].ref_per_bank
+                     |-> (active[r].ref_per_bank && !start_q)
                          ? (cand_cmd[r] == CMD_REFSB) && is_set_mask(
         cand_banks[r]
     ) : (cand_cmd[r] == CMD_REFAB) && (cand_banks[r] == '1));
@@ -126,7 +190,7 @@ module crn_refresh_seq_sva
     a_forced_class :
     assert property ((state[r] == RANK_ACTIVE) && $stable(
         rank_cfg
-    ) |-> presented_forced == forced_due)
+    ) |-> presented_forced == (forced_due || start_q))
     else $error("rank %0d: forced %0b, expected %0b", r, presented_forced, forced_due);
 
     a_forced_locked :
@@ -154,7 +218,9 @@ bind crn_refresh_seq crn_refresh_seq_sva u_refresh_seq_sva (
     .active    (cfg.active),
     .state     (rank.state),
     .owed      (rank.owed),
+    .earn      (rank.earn),
     .age       (rank.age),
+    .pending   (pending),
     .round_done(rank.round_done),
     .forced    (rank.forced),
     .cand_valid(cand.valid),

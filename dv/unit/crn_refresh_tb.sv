@@ -94,6 +94,7 @@ module crn_refresh_tb;
   bit                             m_over_q     [NUM_RANKS];
   bit                             m_lock       [NUM_RANKS];
   int                             m_lock_set   [NUM_RANKS];
+  bit                             m_start      [NUM_RANKS];
   cfg_t                           cfg_now      [NUM_RANKS];
   cfg_t                           cfg_prev     [NUM_RANKS];
   logic        [ TOTAL_BANKS-1:0] pending_prev;
@@ -108,6 +109,8 @@ module crn_refresh_tb;
   int                             pullin_seen;
   int                             refsb_seen;
   int                             refab_seen;
+  int                             start_pb_seen;
+  int                             postponed_seen;
   longint                         checks;
   int                             errors;
 
@@ -221,6 +224,7 @@ module crn_refresh_tb;
       m_over_q[r]    = 1'b0;
       m_lock[r]      = 1'b0;
       m_lock_set[r]  = 0;
+      m_start[r]     = 1'b0;
       for (int s = 0; s < REFRESH_SETS; s++) m_age[r][s] = 0;
       window_end[r]   = -1;
       window_start[r] = -1;
@@ -256,6 +260,8 @@ module crn_refresh_tb;
     bit   forced;
     bit   due;
     bit   pull;
+    bit   free;
+    int   due_level;
     int   sets_left;
     int   best;
 
@@ -263,14 +269,14 @@ module crn_refresh_tb;
     klass   = CLASS_PULLIN;
     allowed = '0;
 
-    forced  = (m_owed[r] >= int'(c.force_level));
+    forced  = (m_owed[r] >= int'(c.force_level)) || m_start[r];
     for (int s = 0; s < REFRESH_SETS; s++) begin
       if (m_age[r][s] >= int'(c.force_level) + SLOTS_PER_ROUND) forced = 1'b1;
     end
     sets_left = REFRESH_SETS - $countones(m_round[r]);
 
     if (m_state[r] == RANK_SETTLING) begin
-      valid  = (m_owed[r] > 0) || (m_round[r] != '0);
+      valid  = (m_owed[r] > 0) || (m_round[r] != '0) || m_start[r];
       klass  = CLASS_FORCED;
       forced = 1'b1;
     end else if (m_state[r] == RANK_ACTIVE) begin
@@ -278,12 +284,17 @@ module crn_refresh_tb;
         due  = (m_owed[r] >= SLOTS_PER_ROUND);
         pull = (pending_prev[r*BANKS+:BANKS] == '0) && (m_owed[r] - SLOTS_PER_ROUND >= floor_owed);
       end else begin
-        due  = (m_owed[r] >= 1);
-        pull = 1'b0;
+        // Below the due level a due REFsb waits for an open set with
+        // nothing pending
+        free = 1'b0;
         for (int s = 0; s < REFRESH_SETS; s++) begin
-          if (!m_round[r][s] && (pending_in_set(pending_prev, r, s) == 0)) pull = 1'b1;
+          if (!m_round[r][s] && (pending_in_set(pending_prev, r, s) == 0)) free = 1'b1;
         end
-        pull = pull && (m_owed[r] - sets_left >= floor_owed);
+        due_level = int'(c.force_level) - SLOTS_PER_ROUND;
+        if (due_level < 1) due_level = 1;
+        due  = (m_owed[r] >= due_level) || ((m_owed[r] >= 1) && free);
+        pull = free && (m_owed[r] - sets_left >= floor_owed);
+        if (!forced && (m_owed[r] >= 1) && !due) postponed_seen++;
       end
       valid = forced || due || pull;
       klass = forced ? CLASS_FORCED : (due ? CLASS_DUE : CLASS_PULLIN);
@@ -346,7 +357,7 @@ module crn_refresh_tb;
       banks = cand_bus.banks[r];
       if (valid && cand_bus.valid[r]) begin
         expect_int("class", r, int'(cand_bus.klass[r]), int'(klass));
-        if (cfg_prev[r].ref_per_bank) begin
+        if (cfg_prev[r].ref_per_bank && !m_start[r]) begin
           expect_int("cmd", r, int'(cand_bus.cmd[r]), int'(CMD_REFSB));
           checks++;
           if ((lowest_set(
@@ -380,7 +391,8 @@ module crn_refresh_tb;
       // Statistics and lock of a presented forced set
       if (valid && (klass == CLASS_FORCED)) forced_seen++;
       if (valid && (klass == CLASS_PULLIN)) pullin_seen++;
-      if (valid && (klass == CLASS_FORCED) && cfg_prev[r].ref_per_bank && !m_lock[r]) begin
+      if (valid && (klass == CLASS_FORCED) && cfg_prev[r].ref_per_bank && !m_start[r]
+          && !m_lock[r]) begin
         m_lock[r]     = 1'b1;
         m_lock_set[r] = lowest_set(banks);
       end
@@ -467,6 +479,14 @@ module crn_refresh_tb;
         if (m_round[r] == '1) m_round[r] = '0;
       end
 
+      // Start refresh owed from OPENING until a REFab of the rank is counted
+      if (m_state[r] == RANK_OPENING) begin
+        m_start[r] = 1'b1;
+      end else if ((covers == '1) || !((m_state[r] == RANK_ACTIVE)
+                                       || (m_state[r] == RANK_SETTLING))) begin
+        m_start[r] = 1'b0;
+      end
+
       // Lock release
       if (m_lock[r] && ((covers[m_lock_set[r]]) || !((m_state[r] == RANK_ACTIVE)
                                                      || (m_state[r] == RANK_SETTLING)))) begin
@@ -549,6 +569,7 @@ module crn_refresh_tb;
       mask_until[r] = cycle + 1;
       if (oreg.cmd == CMD_REFAB) refab_seen++;
       else refsb_seen++;
+      if ((oreg.cmd == CMD_REFAB) && cfg_now[r].ref_per_bank) start_pb_seen++;
       oreg.valid = 1'b0;
     end
 
@@ -719,6 +740,8 @@ module crn_refresh_tb;
     pullin_seen   = 0;
     refsb_seen    = 0;
     refab_seen    = 0;
+    start_pb_seen = 0;
+    postponed_seen = 0;
     cycle         = 0;
     withhold      = 1'b0;
     withhold_left = 0;
@@ -768,11 +791,16 @@ module crn_refresh_tb;
     end
     $display("REFab %0d, REFsb %0d, forced cycles %0d, pull-in cycles %0d", refab_seen, refsb_seen,
              forced_seen, pullin_seen);
+    $display("per-bank start REFab %0d, postponed due cycles %0d", start_pb_seen, postponed_seen);
 
     // Coverage of the run itself
     checks++;
     if ((refab_seen == 0) || (refsb_seen == 0) || (forced_seen == 0) || (pullin_seen == 0)) begin
       fail("run did not reach both modes, forced and pull-in candidates");
+    end
+    checks++;
+    if (!pullin_zero && ((start_pb_seen == 0) || (postponed_seen == 0))) begin
+      fail("run did not reach a per-bank start REFab and a postponed due REFsb");
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
       checks++;
