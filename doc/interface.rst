@@ -257,7 +257,8 @@ own, so one ACT can raise several errors (section 9). For two ACTs to one rank
 in one cycle the error is charged to lane 1. For two ACTs to one bank in one
 cycle the spacing error is charged to lane 1 as well. ``pending_banks`` and the
 lanes are sampled every cycle; ``pending_banks`` is registered on entry and
-only steers the per-bank set choice and postponement (section 6.4).
+only steers the pull-in, the per-bank set choice and the per-bank
+postponement (sections 6.3 and 6.4).
 
 5.2 RAA counters
 ----------------
@@ -374,8 +375,9 @@ Class  Name         Condition                                                   
 3      forced       ``owed`` >= FORCE_LEVEL, or any age >= FORCE_LEVEL + 4, or SETTLING      1
                     with work left (section 7.3), or the start refresh of a conservative
                     start not yet handshaken (section 7.2)
-1      due          AB: ``owed`` >= 4. PB: ``owed`` >= DUE_LEVEL, or ``owed`` >= 1 and a      0
-                    set not yet refreshed this round has no bank pending
+1      due          AB: ``owed`` >= 4. PB: ``owed`` >= DUE_LEVEL, or any age >=               0
+                    FORCE_LEVEL, or ``owed`` >= 1 and a set not yet refreshed this round
+                    has no bank pending
 0      pull-in      AB: no bank of the rank pending and ``owed`` - 4 >= -4 * PULLIN_MAX.      0
                     PB: the chosen set has no bank pending and ``owed`` - *n* >= -4 *
                     PULLIN_MAX, where *n* is the number of sets not yet refreshed this
@@ -384,8 +386,11 @@ Class  Name         Condition                                                   
 
 The per-bank due level is DUE_LEVEL = max(1, FORCE_LEVEL - 4). Below it a
 rank with postponed credit waits for a set with nothing pending, and only as
-credit runs out does it refresh a set with pending banks (section 6.4). The
-pending terms of the table are taken as section 6.4 states.
+credit runs out does it refresh a set with pending banks (section 6.4). A set
+whose age reaches FORCE_LEVEL, four slots below the age at which the rank is
+forced, makes the rank due whatever the balance, so a scheduler that accepts
+class-1 requests never meets a refresh forced by age. The pending terms of the
+table are taken as section 6.4 states.
 
 Class 2 belongs to RFM for a bank at the ceiling and to VRR of a held bank.
 FORCE_LEVEL is at most 4 * POSTPONE_MAX - 4, so a forced refresh always has at
@@ -409,10 +414,14 @@ class 1 candidate takes the set with the fewest pending banks, with a rotating
 tie break, so a set with no pending bank is taken whenever one is left. Below
 DUE_LEVEL the class-1 candidate exists only while such a set is left, so a due
 REFsb is postponed while every open set has work pending. At or above
-DUE_LEVEL it goes to the open set with the fewest pending banks.
+DUE_LEVEL it goes to the open set with the fewest pending banks. A class-1
+candidate of a rank with an age at or above FORCE_LEVEL takes the open set
+with the largest age instead, as a forced one does, and does not drain it.
 
 A forced rank takes the not-yet-done set with the largest age (rotating tie
-break), keeps that choice until it is issued, and drains it (section 4.3). The
+break), keeps that choice until it is issued, and drains it (section 4.3). A
+set kept in this way stays the choice of a class-1 candidate of the rank until
+it is issued. The
 set with the largest age is always one not yet done in the current round,
 because every done set was refreshed after every set that is still open.
 
@@ -474,7 +483,8 @@ engine alone
 =========================================================  ======================================================
 
 The engine's round (section 6.4) equals the DRAM's in every cycle, except from
-a conservative start until its start refresh is handshaken. Both follow the
+a reset of the engine or the rank's enable until its start refresh is
+handshaken. Both follow the
 same handshakes by the same rules, and a REFsb is presented only for a set not
 in the engine's round. The rules are met in the following cases as well.
 
@@ -486,11 +496,11 @@ in the engine's round. The rules are met in the following cases as well.
   self-refresh with an empty round and both rounds are empty at the exit. A
   rank that entered SELF_REFRESH from DISABLED leaves it through OPENING and
   makes a conservative start.
-* A commit loads only at a round boundary (section 8.1), so a mode change
-  meets an empty round. A request of the old mode that is loaded into the
-  output register in the load cycle is issued after the load (section 8.1).
-  Both rounds follow its handshake alike, and a REFsb issued in all-bank mode
-  leaves a round that the rank's next REFab ends.
+* A commit loads only at a round boundary, and no refresh or RFM command of
+  the rank formed under the old set is loaded into the output register after
+  the load (section 8.1). A mode change therefore meets an empty round in the
+  engine and in the DRAM, and every refresh command is of the mode in which it
+  is issued.
 
 7. Rank life cycle
 ==================
@@ -595,7 +605,12 @@ SELF_REFRESH, or its round is empty, no request of the rank is in the output
 register and none was handshaken in the previous cycle. A commit request and a
 round boundary in the same cycle load at that boundary. The new set governs
 windows from the next handshake and the candidate classes from the cycle after
-the load. A DISABLED rank follows
+the load. No REF or RFM command of the rank is loaded into the output register
+in the load cycle or in the cycle after it, because the arbiter's pick in
+those cycles was formed under the old set. A VRR may still be loaded (section
+11.8). The engine may hold back the rank's REF and RFM commands in the same
+way in a cycle in which a commit is requested or pending and the rank meets
+the load condition but the load does not happen. A DISABLED rank follows
 the shadow set in every cycle. Types RW and W1C act at once.
 
 8.2 Register map
@@ -728,6 +743,7 @@ Slot earned and refresh accounted                      both apply
 Rate change and forced refresh                         the new rate is used for the cycle's increment, and the refresh
                                                        is issued as forced
 Commit request and round boundary                      the set loads at that boundary
+Commit load and a REF or RFM pick of the rank          the pick is not loaded in the load cycle or the next one
 Shadow write and a pending commit                      the write is refused with PSLVERR
 VRR eligibility and a commit load                      eligibility takes the lower of the active and shadow RAA_MMT
 ``sr_req`` rise and forced refresh                     the refresh continues as part of settling
