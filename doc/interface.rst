@@ -375,9 +375,9 @@ Class  Name         Condition                                                   
 3      forced       ``owed`` >= FORCE_LEVEL, or any age >= FORCE_LEVEL + 4, or SETTLING      1
                     with work left (section 7.3), or the start refresh of a conservative
                     start not yet handshaken (section 7.2)
-1      due          AB: ``owed`` >= 4. PB: ``owed`` >= DUE_LEVEL, or any age >=               0
-                    FORCE_LEVEL, or ``owed`` >= 1 and a set not yet refreshed this round
-                    has no bank pending
+1      due          AB: ``owed`` >= 4. PB: ``owed`` >= DUE_LEVEL, or ``owed`` >= 1 and a      0
+                    set not yet refreshed this round has no bank pending, or any age >=
+                    FORCE_LEVEL and ``owed`` - *n* >= -4 * PULLIN_MAX (*n* as below)
 0      pull-in      AB: no bank of the rank pending and ``owed`` - 4 >= -4 * PULLIN_MAX.      0
                     PB: the chosen set has no bank pending and ``owed`` - *n* >= -4 *
                     PULLIN_MAX, where *n* is the number of sets not yet refreshed this
@@ -388,8 +388,10 @@ The per-bank due level is DUE_LEVEL = max(1, FORCE_LEVEL - 4). Below it a
 rank with postponed credit waits for a set with nothing pending, and only as
 credit runs out does it refresh a set with pending banks (section 6.4). A set
 whose age reaches FORCE_LEVEL, four slots below the age at which the rank is
-forced, makes the rank due whatever the balance, so a scheduler that accepts
-class-1 requests never meets a refresh forced by age. The pending terms of the
+forced, makes the rank due whatever the pending banks, and at any balance that
+leaves the rest of the round within the pull-in limit. A scheduler that
+accepts class-1 requests therefore meets a refresh forced by age only where
+the pull-in limit holds the due REFsb back. The pending terms of the
 table are taken as section 6.4 states.
 
 Class 2 belongs to RFM for a bank at the ceiling and to VRR of a held bank.
