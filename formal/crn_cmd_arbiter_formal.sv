@@ -65,6 +65,7 @@ module crn_cmd_arbiter_formal
   end
 
   assign cfg_bus.rank_en           = '1;
+  assign cfg_bus.commit_wanted     = '0;
   assign rank_bus.round_done       = '0;
   assign rank_bus.forced           = '0;
   assign act_bus.valid             = '0;

@@ -267,6 +267,8 @@ module crn_refresh_seq_formal
   logic signed [POST_WIDTH-1:0] due_level_q;
   logic        [     BANKS-1:0] pending_q;
   logic                         running_q;
+  logic                         aged;
+  logic                         aged_q;
 
   always_comb begin
     slots = '0;
@@ -280,6 +282,12 @@ module crn_refresh_seq_formal
     if (due_level < 1) begin
       due_level = 1;
     end
+    aged = 1'b0;
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      if (!covered[s] && !idle && (({1'b0, age[s]} + (AGE_WIDTH + 1)'(earn)) >= force_level)) begin
+        aged = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -287,6 +295,7 @@ module crn_refresh_seq_formal
     due_level_q <= due_level;
     pending_q   <= pending;
     running_q   <= rst_n && runs;
+    aged_q      <= aged;
   end
 
   // ---------------------------------------------------------------------------
@@ -295,6 +304,7 @@ module crn_refresh_seq_formal
   logic check;
   logic oldest;
   logic below_due;
+  logic aged_due;
 
   assign check = !init_q && rst_n;
 
@@ -308,13 +318,17 @@ module crn_refresh_seq_formal
   end
 
   assign below_due = cand_valid && (cand_bus.klass[0] == CLASS_DUE) && (state == RANK_ACTIVE)
-                  && running_q && (post_owed_q < due_level_q);
+                  && running_q && (post_owed_q < due_level_q) && !aged_q;
+  assign aged_due  = cand_valid && (cand_bus.klass[0] == CLASS_DUE) && (state == RANK_ACTIVE)
+                  && running_q && aged_q;
 
   always_comb begin
     if (check) begin
       // Below the due level a due REFsb goes only to a set with nothing
-      // pending
+      // pending, unless a set has reached the age due level, and then it
+      // takes the oldest open set
       a_due_free : assert (!below_due || ((pending_q & cand_bus.banks[0]) == '0));
+      a_due_oldest : assert (!aged_due || lock_q || oldest);
 
       // The round is the set of sets refreshed since the last boundary
       a_round_exact : assert (rank_bus.round_done[0] == done_q);
@@ -358,6 +372,7 @@ module crn_refresh_seq_formal
       c_forced_other_done : cover (ref_event && lock_q && (ev_set != lock_set_q));
       c_settling_forced : cover (cand_forced && (state == RANK_SETTLING) && (done_q != '0));
       c_start_refab : cover (refab_event && start_q);
+      c_aged_due : cover (aged_due && ((pending_q & cand_bus.banks[0]) != '0));
       c_postponed :
       cover (running_q && (state == RANK_ACTIVE) && (post_owed_q >= 1)
                            && (post_owed_q < due_level_q) && !cand_valid);

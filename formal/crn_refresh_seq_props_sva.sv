@@ -69,6 +69,8 @@ module crn_refresh_seq_props_sva
     int                                     due_level_q;
     logic [       BANKS-1:0]                pending_q;
     logic                                   running_q;
+    logic                                   aged;
+    logic                                   aged_q;
 
     always_comb begin
       per_bank       = active[r].ref_per_bank;
@@ -88,6 +90,13 @@ module crn_refresh_seq_props_sva
       due_level      = int'(active[r].force_level) - SLOTS_PER_ROUND;
       if (due_level < 1) begin
         due_level = 1;
+      end
+      aged = 1'b0;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        if (!(ref_event && (refab_event || (ev_set == SET_WIDTH'(s)))) && !idle
+            && (int'(age[r][s]) + int'(earn[r]) >= int'(active[r].force_level))) begin
+          aged = 1'b1;
+        end
       end
 
       oldest = 1'b1;
@@ -117,6 +126,7 @@ module crn_refresh_seq_props_sva
       post_owed_q <= post_owed;
       due_level_q <= due_level;
       pending_q   <= pending[r*BANKS+:BANKS];
+      aged_q      <= aged;
       lock_set_q  <= lock_set;
       for (int s = 0; s < REFRESH_SETS; s++) begin
         age_seen_q[s] <= ((ref_event && (refab_event || (ev_set == SET_WIDTH'(s)))) || idle) ?
@@ -140,11 +150,17 @@ module crn_refresh_seq_props_sva
     p_start_first :
     assert property (started_q && ref_event && !refab_event |-> !start_q);
 
-    // Below the due level a due REFsb goes only to a set with nothing pending
+    // Below the due level a due REFsb goes only to a set with nothing
+    // pending, unless a set has reached the age due level
     p_due_free :
     assert property (started_q && cand_valid[r] && (cand_klass[r] == CLASS_DUE) && per_bank
                      && (state[r] == RANK_ACTIVE) && running_q && (post_owed_q < due_level_q)
-                     |-> (pending_q & cand_banks[r]) == '0);
+                     && !aged_q |-> (pending_q & cand_banks[r]) == '0);
+
+    // A due REFsb with a set at the age due level takes the oldest open set
+    p_due_oldest :
+    assert property (started_q && cand_valid[r] && (cand_klass[r] == CLASS_DUE) && per_bank
+                     && (state[r] == RANK_ACTIVE) && running_q && aged_q && !lock_q |-> oldest);
 
     // A candidate shown outside the cycle of a refresh event is a set not yet
     // refreshed in this round

@@ -8,8 +8,9 @@ interface crn_cfg_if;
   cfg_t                 active     [NUM_RANKS];
   logic [NUM_RANKS-1:0] rank_en;
   logic [RAA_WIDTH-1:0] shadow_mmt;
+  logic [NUM_RANKS-1:0] commit_wanted;
 
-  modport regs(output active, output rank_en, output shadow_mmt);
-  modport unit(input active, input rank_en);
+  modport regs(output active, output rank_en, output shadow_mmt, output commit_wanted);
+  modport unit(input active, input rank_en, input commit_wanted);
   modport account(input active, input rank_en, input shadow_mmt);
 endinterface

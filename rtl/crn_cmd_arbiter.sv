@@ -244,6 +244,31 @@ module crn_cmd_arbiter
     end
   end
 
+  // A REF or RFM pick of a rank is not loaded in the cycle in which the rank
+  // may load its shadow set, nor in the next one, because it was formed
+  // under the old set. The load condition is rebuilt here from registers,
+  // so it may hold in a cycle without a load, which only delays the pick.
+  logic [NUM_RANKS-1:0] load_cycle;
+  logic [NUM_RANKS-1:0] load_cycle_q;
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_load_cycle
+    logic boundary;
+
+    assign boundary = (rank.state[r] == RANK_SELF_REFRESH)
+        || ((rank.round_done[r] == '0)
+            && !(out_valid_q && (out_rank_q == RANK_WIDTH'(r)))
+            && !(ev_valid_q && (ev_rank_q == RANK_WIDTH'(r))));
+    assign load_cycle[r] = cfg.commit_wanted[r] && boundary;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_cycle_q <= '0;
+    end else begin
+      load_cycle_q <= load_cycle;
+    end
+  end
+
   logic [SOURCES-1:0] select_new;
   logic [SOURCES-1:0] select_urgent;
   logic [SOURCES-1:0] grant_new;
@@ -261,6 +286,7 @@ module crn_cmd_arbiter
     logic mode_hit;
     logic state_ok;
     logic trk_off;
+    logic old_set;
     logic base;
 
     assign out_rank_hit = out_valid_q && (out_rank_q == RANK_WIDTH'(Rank));
@@ -275,7 +301,9 @@ module crn_cmd_arbiter
     assign state_ok = (rank.state[Rank] == RANK_ACTIVE)
         || ((Kind == KIND_REFRESH) && (rank.state[Rank] == RANK_SETTLING));
     assign trk_off = (Kind == KIND_VRR) && trk_en_q[Rank] && !cfg.active[Rank].trk_en;
-    assign base = pick_ok_q[i] && state_ok && !trk_off && !mode_hit && !ev_hit && !ev_source_q[i];
+    assign old_set = (Kind != KIND_VRR) && (load_cycle[Rank] || load_cycle_q[Rank]);
+    assign base = pick_ok_q[i] && state_ok && !trk_off && !old_set && !mode_hit && !ev_hit
+        && !ev_source_q[i];
 
     assign select_new[i] = base && !out_hit && !out_source_q[i];
     assign select_urgent[i] = base && (pick_klass_q[i] >= CLASS_CEILING)

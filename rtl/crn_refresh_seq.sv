@@ -99,6 +99,7 @@ module crn_refresh_seq
     logic                      settle_valid_q;
     logic   [   SET_WIDTH-1:0] pref_set_q;
     logic   [   SET_WIDTH-1:0] forced_set_q;
+    logic                      oldest_q;
     logic                      start_q;
 
     // -------------------------------------------------------------------------
@@ -133,7 +134,7 @@ module crn_refresh_seq
 
       out_all_bank = !per_bank || start_q;
       out_forced   = out_valid && (out_class == CLASS_FORCED);
-      out_set      = (out_class == CLASS_FORCED) ? forced_set_q : pref_set_q;
+      out_set      = ((out_class == CLASS_FORCED) || oldest_q) ? forced_set_q : pref_set_q;
       out_banks    = out_all_bank ? '1 : set_banks(out_set);
     end
 
@@ -219,17 +220,19 @@ module crn_refresh_seq
     // Every threshold is evaluated for both values of the timer's earn bit,
     // which arrives late, and the bit selects at the end. Below the due level
     // a per-bank due REFsb waits for an open set with nothing pending, as a
-    // pull-in does.
+    // pull-in does, unless a set is old enough to take first.
     logic signed [ SUM_WIDTH-1:0] owed_base;
     logic signed [ SUM_WIDTH-1:0] force_level;
     logic signed [ SUM_WIDTH-1:0] due_level;
     logic signed [ SUM_WIDTH-1:0] pullin_floor;
     logic        [   AGE_WIDTH:0] age_force;
+    logic        [   AGE_WIDTH:0] age_due;
     logic signed [ SUM_WIDTH-1:0] owed_case;
     logic signed [ SUM_WIDTH-1:0] left_term;
     logic        [   AGE_WIDTH:0] age_case;
 
     logic        [EARN_CASES-1:0] forced_case;
+    logic        [EARN_CASES-1:0] age_due_case;
     logic        [EARN_CASES-1:0] ab_due_case;
     logic        [EARN_CASES-1:0] pb_due_case;
     logic        [EARN_CASES-1:0] ab_pull_case;
@@ -240,9 +243,10 @@ module crn_refresh_seq
       force_level  = SUM_WIDTH'(force_cfg);
       pullin_floor = -(SUM_WIDTH'(pullin_cfg) * SUM_WIDTH'(SLOTS_PER_ROUND));
       age_force    = (AGE_WIDTH + 1)'(force_cfg) + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
+      age_due      = (AGE_WIDTH + 1)'(force_cfg);
       left_term    = SUM_WIDTH'(sets_left);
 
-      due_level = force_level - SUM_WIDTH'(SLOTS_PER_ROUND);
+      due_level    = force_level - SUM_WIDTH'(SLOTS_PER_ROUND);
       if (due_level < SUM_WIDTH'(1)) begin
         due_level = SUM_WIDTH'(1);
       end
@@ -257,15 +261,25 @@ module crn_refresh_seq
         owed_case = owed_base + SUM_WIDTH'(e);
 
         forced_case[e] = (owed_case >= force_level);
+        age_due_case[e] = 1'b0;
         for (int s = 0; s < REFRESH_SETS; s++) begin
           age_case = {1'b0, rank.age[r][s]} + (AGE_WIDTH + 1)'(e);
           if (!ev_covers[s] && !idle && (age_case >= age_force)) begin
             forced_case[e] = 1'b1;
           end
+          if (!ev_covers[s] && !idle && (age_case >= age_due)) begin
+            age_due_case[e] = 1'b1;
+          end
+        end
+
+        // An old set may not take the balance past the pull-in limit
+        if ((owed_case - left_term) < pullin_floor) begin
+          age_due_case[e] = 1'b0;
         end
 
         ab_due_case[e] = (owed_case >= SUM_WIDTH'(SLOTS_PER_ROUND));
-        pb_due_case[e] = (owed_case >= due_level) || ((owed_case >= SUM_WIDTH'(1)) && (|free_set));
+        pb_due_case[e] = (owed_case >= due_level) || age_due_case[e]
+                      || ((owed_case >= SUM_WIDTH'(1)) && (|free_set));
         ab_pull_case[e] = !(|rank_pending)
                        && ((owed_case - SUM_WIDTH'(SLOTS_PER_ROUND)) >= pullin_floor);
         pb_pull_case[e] = (|free_set) && ((owed_case - left_term) >= pullin_floor);
@@ -274,6 +288,7 @@ module crn_refresh_seq
     end
 
     logic   forced;
+    logic   aged;
     logic   ab_due;
     logic   pb_due;
     logic   ab_pull;
@@ -289,6 +304,7 @@ module crn_refresh_seq
       ab_pull = ab_pull_case[rank.earn[r]];
       pb_pull = pb_pull_case[rank.earn[r]];
       settle  = settle_case[rank.earn[r]] || start_next;
+      aged    = age_due_case[rank.earn[r]];
 
       if (forced) begin
         ab_class_next = CLASS_FORCED;
@@ -314,6 +330,7 @@ module crn_refresh_seq
         settle_valid_q <= 1'b0;
         pref_set_q     <= '0;
         forced_set_q   <= '0;
+        oldest_q       <= 1'b0;
         start_q        <= 1'b0;
       end else begin
         round_q        <= round_next;
@@ -326,6 +343,7 @@ module crn_refresh_seq
         settle_valid_q <= settle;
         pref_set_q     <= pref_set_next;
         forced_set_q   <= forced_set_next;
+        oldest_q       <= aged;
         start_q        <= start_next;
       end
     end

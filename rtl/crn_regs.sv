@@ -555,6 +555,17 @@ module crn_regs
   assign cfg.rank_en    = rank_en_q;
   assign cfg.shadow_mmt = shadow_q.raa_mmt;
 
+  // Commit wish from registers alone, for the arbiter. The write of the
+  // access phase is known from its setup phase, so the APB inputs stay off
+  // the arbiter's paths.
+  logic commit_armed;
+
+  assign commit_armed = write_sel_q[SEL_CTRL] && write_data_q[CTRL_COMMIT_LSB] && (pending_q == '0);
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_commit_wanted
+    assign cfg.commit_wanted[r] = rank_enabled[r] && (pending_q[r] || commit_armed);
+  end
+
   // ---------------------------------------------------------------------------
   // Errors and captures
   // ---------------------------------------------------------------------------

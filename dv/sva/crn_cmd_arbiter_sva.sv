@@ -25,6 +25,8 @@ module crn_cmd_arbiter_sva
     input logic [TOTAL_BANKS-1:0] window,
     input logic [    SOURCES-1:0] held,
     input logic [  NUM_RANKS-1:0] trk_en,
+    input cfg_t                   active       [NUM_RANKS],
+    input logic [  NUM_RANKS-1:0] commit_wanted,
     input logic                   urgent_late
 );
 
@@ -128,6 +130,32 @@ module crn_cmd_arbiter_sva
   end
 
   // ---------------------------------------------------------------------------
+  // No refresh or RFM of the old set after a commit load
+  // ---------------------------------------------------------------------------
+  // A rank loads only with no request of its own in the output register, so
+  // a REF or RFM of the rank shown in the two cycles after the load was
+  // loaded from a pick of the old set.
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_commit
+    cfg_t active_q;
+    logic wanted_q;
+    logic loaded;
+    logic ref_rfm;
+
+    always_ff @(posedge clk) begin
+      active_q <= active[r];
+      wanted_q <= commit_wanted[r];
+    end
+
+    assign loaded = wanted_q && (active[r] != active_q);
+    assign ref_rfm = req_valid && (req_rank == RANK_WIDTH'(r))
+        && (is_refresh(cmd_e'(req_cmd)) || is_rfm(cmd_e'(req_cmd)));
+
+    a_no_old_set_command :
+    assert property (@(posedge clk) disable iff (!rst_n) loaded |-> !ref_rfm ##1 !ref_rfm)
+    else $error("rank %0d: %s of the old set presented after a commit load", r, req_cmd);
+  end
+
+  // ---------------------------------------------------------------------------
   // Urgent deadline
   // ---------------------------------------------------------------------------
   sequence s_urgent_start;
@@ -169,5 +197,7 @@ bind crn_cmd_arbiter crn_cmd_arbiter_sva u_crn_cmd_arbiter_sva (
     .trk_en({
       cfg.active[3].trk_en, cfg.active[2].trk_en, cfg.active[1].trk_en, cfg.active[0].trk_en
     }),
+    .active(cfg.active),
+    .commit_wanted(cfg.commit_wanted),
     .urgent_late(err.urgent_late)
 );

@@ -61,6 +61,8 @@ module crn_refresh_seq_sva
     logic             ev_refab;
     logic             start_q;
     logic             running_q;
+    logic             aged;
+    logic             aged_q;
     logic [BANKS-1:0] pending_q;
     int               post_owed;
     int               due_level;
@@ -90,6 +92,14 @@ module crn_refresh_seq_sva
       if (due_level < 1) begin
         due_level = 1;
       end
+      aged = 1'b0;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        if (!(ev_refab || (ev_mine && (ev_cmd == CMD_REFSB) && (lowest_set(
+                ev_banks
+            ) == s))) && (int'(age[r][s]) + int'(earn[r]) >= int'(active[r].force_level))) begin
+          aged = 1'b1;
+        end
+      end
     end
 
     // Start refresh owed from OPENING until a REFab of the rank is counted
@@ -106,6 +116,7 @@ module crn_refresh_seq_sva
       post_owed_q <= post_owed;
       due_level_q <= due_level;
       pending_q   <= pending[r*BANKS+:BANKS];
+      aged_q      <= aged;
     end
 
     // -------------------------------------------------------------------------
@@ -128,10 +139,12 @@ module crn_refresh_seq_sva
     // -------------------------------------------------------------------------
     // Per-bank postponement below the due level
     // -------------------------------------------------------------------------
+    // Unless a set has reached the age due level, in which case the oldest
+    // open set is taken
     a_due_free :
     assert property (cand_valid[r] && (cand_klass[r] == CLASS_DUE) && active[r].ref_per_bank
                      && (state[r] == RANK_ACTIVE) && running_q && (post_owed_q < due_level_q)
-                     |-> (pending_q & cand_banks[r]) == '0)
+                     && !aged_q |-> (pending_q & cand_banks[r]) == '0)
     else $error("rank %0d: due REFsb below the due level to a set with pending banks", r);
 
     // -------------------------------------------------------------------------

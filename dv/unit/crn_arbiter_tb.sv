@@ -1158,6 +1158,7 @@ module crn_arbiter_tb;
       consume_id[s] = -1;
     end
     cfg_bus.rank_en = '1;
+    cfg_bus.commit_wanted = '0;
     /* verilator unroll_disable */
     for (int r = 0; r < NUM_RANKS; r++) begin
       cfg_t c;

@@ -261,6 +261,7 @@ module crn_refresh_tb;
     bit   due;
     bit   pull;
     bit   free;
+    bit   aged;
     int   due_level;
     int   sets_left;
     int   best;
@@ -270,8 +271,10 @@ module crn_refresh_tb;
     allowed = '0;
 
     forced  = (m_owed[r] >= int'(c.force_level)) || m_start[r];
+    aged    = 1'b0;
     for (int s = 0; s < REFRESH_SETS; s++) begin
       if (m_age[r][s] >= int'(c.force_level) + SLOTS_PER_ROUND) forced = 1'b1;
+      if (m_age[r][s] >= int'(c.force_level)) aged = 1'b1;
     end
     sets_left = REFRESH_SETS - $countones(m_round[r]);
 
@@ -285,14 +288,15 @@ module crn_refresh_tb;
         pull = (pending_prev[r*BANKS+:BANKS] == '0) && (m_owed[r] - SLOTS_PER_ROUND >= floor_owed);
       end else begin
         // Below the due level a due REFsb waits for an open set with
-        // nothing pending
+        // nothing pending, unless a set has reached the age due level
         free = 1'b0;
         for (int s = 0; s < REFRESH_SETS; s++) begin
           if (!m_round[r][s] && (pending_in_set(pending_prev, r, s) == 0)) free = 1'b1;
         end
         due_level = int'(c.force_level) - SLOTS_PER_ROUND;
         if (due_level < 1) due_level = 1;
-        due  = (m_owed[r] >= due_level) || ((m_owed[r] >= 1) && free);
+        aged = aged && (m_owed[r] - sets_left >= floor_owed);
+        due  = (m_owed[r] >= due_level) || aged || ((m_owed[r] >= 1) && free);
         pull = free && (m_owed[r] - sets_left >= floor_owed);
         if (!forced && (m_owed[r] >= 1) && !due) postponed_seen++;
       end
@@ -301,9 +305,9 @@ module crn_refresh_tb;
     end
 
     // Sets the choice may take
-    if (forced && m_lock[r]) begin
+    if ((forced || (c.ref_per_bank && aged)) && m_lock[r]) begin
       allowed[m_lock_set[r]] = 1'b1;
-    end else if (forced) begin
+    end else if (forced || (c.ref_per_bank && aged)) begin
       best = -1;
       for (int s = 0; s < REFRESH_SETS; s++) begin
         if (!m_round[r][s] && (m_age[r][s] > best)) best = m_age[r][s];
