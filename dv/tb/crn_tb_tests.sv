@@ -378,9 +378,9 @@ module crn_tb_tests
   endtask
 
   // ---------------------------------------------------------------------------
-  // per_bank_reads
+  // per_bank_reads, per_bank_reads_2x
   // ---------------------------------------------------------------------------
-  task automatic t_per_bank_reads();
+  task automatic t_per_bank_reads(input bit x2);
     int  act0;
     int  hit0;
     real frac;
@@ -388,8 +388,8 @@ module crn_tb_tests
     cfg.ref_per_bank = 1;
     crn_tb.watchdog_limit = 300_000;
     // At 2x a REFsb window alone covers 63 of 1,872 cycles (3.4 %) of every
-    // bank, so the 2 % figure is taken at 1x
-    rate_2x <= 4'h0;
+    // bank, so the 2x run holds the same 2 % limit with a tighter margin
+    rate_2x <= x2 ? 4'hF : 4'h0;
     sched_setup(TRAFFIC_RANDOM, 4'hF, 350, READY_COOP);
     start(cfg, 4'hF);
     cyc(4 * interval_cycles(cfg, 0));
@@ -397,6 +397,7 @@ module crn_tb_tests
     hit0 = crn_tb.u_sched.n_act_hit;
     cyc(220_000);
     frac = 100.0 * real'(crn_tb.u_sched.n_act_hit - hit0) / real'(crn_tb.u_sched.n_act - act0);
+    $display("rate %0dx on every rank", x2 ? 2 : 1);
     $display("ACT requests %0d, found their bank blocked by refresh %0d (%0.3f %%), limit 2 %%",
              crn_tb.u_sched.n_act - act0, crn_tb.u_sched.n_act_hit - hit0, frac);
     $display("ACT attempts %0d, blocked %0d, blocked by refresh %0d", crn_tb.u_sched.n_attempt,
@@ -1174,7 +1175,8 @@ module crn_tb_tests
       "rate_switch":              t_rate_switch();
       "busy_fraction_1x":         t_busy(1'b0);
       "busy_fraction_2x":         t_busy(1'b1);
-      "per_bank_reads":           t_per_bank_reads();
+      "per_bank_reads":           t_per_bank_reads(1'b0);
+      "per_bank_reads_2x":        t_per_bank_reads(1'b1);
       "window_64ms_ab":           t_window_64ms(1'b0);
       "window_64ms_pb":           t_window_64ms(1'b1);
       "rate_switch_forced":       t_rate_switch_forced();
