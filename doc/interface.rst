@@ -542,7 +542,7 @@ Offset           Name            Type  Content
 0x024            MODE            S     refresh and RFM modes, tracker enable
 0x028            RAA_TH          S     RAA thresholds
 0x02C            RAA_DEC         S     RAA decrements
-0x030            TRK_CFG         S     tracker period and blast radius
+0x030            TRK_CFG         S     tracker period, blast radius and gap
 0x034            ROW_MAX         S     highest row address
 0x040 + 4 * e    ERR_CAPTURE_e   RO    first offender of error *e* (0 to 5)
 0x0F8            BUILD           RO    build options
@@ -583,8 +583,9 @@ RAA_TH          9:0      RAA_IMT         64            management threshold, >= 
 RAA_TH          25:16    RAA_MMT         192           ceiling, > RAA_IMT
 RAA_DEC         9:0      REF_DEC         64            decrement of REFab and REFsb
 RAA_DEC         25:16    RFM_DEC         64            decrement of RFMab and RFMsb
-TRK_CFG         9:0      TRK_PERIOD      64            demand ACTs per mitigation, >= 16
+TRK_CFG         9:0      TRK_PERIOD      64            activations per period, >= 16
 TRK_CFG         18:16    BLAST_RADIUS    2             victim rows each side, 1 to 4
+TRK_CFG         31:24    TRK_GAP         4             lead needed to mitigate, 0 to 255 (section 11.2)
 ROW_MAX         17:0     ROW_MAX         0x3FFFF       highest row address, >= 1
 ERR_CAPTURE_e   17:0     ROW             0             row of the offending ACT
 ERR_CAPTURE_e   22:18    BANK            0             bank of the offending ACT
@@ -667,11 +668,12 @@ Mitigation and count normalization (tracker)           both apply in one write
 ===================================
 
 The tracker build keeps, for every bank of every rank, a table of 16 hot-row
-entries and refreshes the victims of the row that leads it once per period of
-activations. The configuration fields are TRK_EN, TRK_PERIOD (*T*),
-BLAST_RADIUS (*R*) and ROW_MAX of the rank's active set (section 8.3). While
-TRK_EN is 0 the rank's tables are empty, no activation is entered, and the
-rank has no VRR candidate and no hold.
+entries. At the end of each period of activations it refreshes the victims of
+the row that leads the table, provided that row leads the table minimum by at
+least a programmed gap. The configuration fields are TRK_EN, TRK_PERIOD (*T*),
+BLAST_RADIUS (*R*), TRK_GAP (*G*) and ROW_MAX of the rank's active set
+(section 8.3). While TRK_EN is 0 the rank's tables are empty, no activation is
+entered, and the rank has no VRR candidate and no hold.
 
 11.1 Table
 ----------
@@ -683,7 +685,7 @@ Field                 Width    Meaning
 ====================  =======  ===================================================
 entry *i*.row         18       row of entry *i* (0 to 15)
 entry *i*.count       16       count of entry *i*, 0 means the entry is empty
-period                10       activations entered since the last mitigation,
+period                10       activations entered since the period last ended,
                                1,023 while a mitigation is deferred (step 3)
 tie                   4        entry at which the tie order starts
 ====================  =======  ===================================================
@@ -694,26 +696,36 @@ TRK_EN returns to 1: every count, the period and the tie pointer are zero.
 11.2 Update
 -----------
 
-An activation of row *x* entered into a bank's table (section 11.3) changes the
-table in this order:
+Let *m* be the lowest count of a bank's table before an update (0 while any
+entry is empty). An activation of row *x* entered into the table (section
+11.3) changes it in this order:
 
 1. If a non-empty entry holds *x*, its count rises by one. Otherwise the entry
    with the lowest count (the lowest-numbered one among equals) takes row *x*
-   and count *m* + 1, where *m* is that lowest count.
+   and count *m* + 1.
 2. The period rises by one. If it reaches *T* and the bank has no pending
-   mitigation (section 11.5), the bank is mitigated: the entry with the highest
-   count after step 1 is selected, equal counts going to the first entry in
-   the order tie, tie + 1, ..., tie + 15 (modulo 16). Its row becomes the
-   pending aggressor of the bank, its count is set to *m* of step 1, the tie
-   pointer moves to the entry after it, and the period returns to zero.
+   mitigation (section 11.5), the period ends. The entry with the highest count
+   after step 1 is selected, equal counts going to the first entry in the
+   order tie, tie + 1, ..., tie + 15 (modulo 16). If its count is *m* + *G* or
+   more, the bank is mitigated: the selected row becomes the pending aggressor
+   of the bank, its count is set to *m*, the tie pointer moves to the entry
+   after it, and the period returns to zero. Otherwise the period is skipped:
+   it returns to zero, the counts keep their values of step 1, the tie
+   pointer is unchanged and no mitigation is made.
 3. If the period reaches *T* while a mitigation is still pending, the bank is
-   held (section 11.6), the period is set to 1,023, and the mitigation is made
-   by the first activation entered after the pending one has been issued,
-   whatever *T* is by then.
+   held (section 11.6), whatever the counts, and the period is set to 1,023.
+   The first activation entered after the pending mitigation has been issued
+   then ends the period, whatever *T* is by then, and step 2 decides it like
+   any other period end, so a deferred mitigation is skipped as well if the
+   selected count is below *m* + *G*.
 4. If every count is 32,768 or more, 32,768 is subtracted from every count.
 
-Steps 2 and 4 apply together when they meet in one update. A period that a
-commit has shortened below the current value ends at the next activation.
+The gap is measured from *m*, the count that a mitigation gives the selected
+entry, so a bank is mitigated only if the mitigation lowers the selected
+count by at least *G*. *G* = 0 mitigates at the end of every period. Steps 2
+and 4 apply together when they meet in one update, and the test of step 2
+uses the counts before step 4. A period that a commit has shortened below the
+current value ends at the next activation.
 
 11.3 Activations entered
 ------------------------
@@ -752,7 +764,7 @@ offsets apply from the cycle of entry *c* = *u* + 1 for a VRR activation.
 Effect                                  Cycle
 ======================================  =======================================
 activation entered                      *u* + 1
-mitigation or hold decided              *u* + 4, from the pending state after
+mitigation, skip or hold decided        *u* + 4, from the pending state after
                                         the VRR handshaken in *u* + 3
 table written, ``hold_next`` raised     *u* + 5
 bank blocked by the hold                *u* + 6
@@ -794,7 +806,8 @@ next-state value: it is high from the cycle of the write to the cycle before
 the last victim is taken, and the guard blocks the bank one cycle later. If the
 last victim is taken in the cycle of the write the bank is not held.
 Because a held bank gets no lane ACTs, the aggressor gains at most one period
-beyond its mitigation.
+beyond its mitigation. TRK_GAP does not enter the hold: a period that ends
+while a mitigation is pending always holds the bank.
 
 11.7 Bound and device threshold
 -------------------------------
@@ -802,22 +815,25 @@ beyond its mitigation.
 For a row *x* and a victim *v* within *R* of it, the number of activations of
 *x* (lane ACTs and VRRs) since the last refresh of *v* never exceeds
 
-    *B* = *T*\ :sub:`e` (*H*\ :sub:`15` + 1) + (*T* + 2\ *R* + 6) + *T*\ :sub:`e` + *N* / 16
+    *B* = (*G*\ :sub:`e` + *T*\ :sub:`e` *H*\ :sub:`15`) + (*T* + 2\ *R* + 6) + *G*\ :sub:`e` + *N* / 16
 
-where *T*\ :sub:`e` = *T* + 2\ *R*, *H*\ :sub:`15` = 3.318 is the 15th harmonic
-number, and *N* is the number of activations of the bank since the later of
-the table's last reset and the last normal refresh of *v*. The last term is
-the growth of the table minimum. It is not bounded by the table and is
-removed only by the normal refresh of the victim. At the reset values (*T* =
-64, *R* = 2) *B* = 436 + *N* / 16. The derivation is in the tracker design
-note. A device model checks every row pair against *B*, rounded up, with *N*
+where *T*\ :sub:`e` = *T* + 2\ *R*, *G*\ :sub:`e` is the larger of *G* and
+*T*\ :sub:`e`, *H*\ :sub:`15` = 3.318 is the 15th harmonic number, and *N* is
+the number of activations of the bank since the later of the table's last
+reset and the last normal refresh of *v*. The last term is the growth of the
+table minimum. It is not bounded by the table and is removed only by the
+normal refresh of the victim. A gap up to *T*\ :sub:`e` leaves *B* as it is
+without the gap. At the reset values (*T* = 64, *R* = 2, *G* = 4, so *G*\
+:sub:`e` = *T*\ :sub:`e` = 68) *B* = 436 + *N* / 16. The derivation is in
+the tracker design note. A device model checks every row pair against *B*, rounded up, with *N*
 counted by the model for the bank over the test's run. Over a full 64 ms
 window, at one activation per bank every tRC of about 22 cycles, *N* / 16 is
 about 87,000, so the tracker does not protect a device whose threshold is
 below that against the pattern of the tracker design note.
 
-After a commit that changes *T* or *R*, *B* is taken with the largest *T* and
-the largest *R* in force since the table's last reset. A row pair that a raised
+After a commit that changes *T*, *R* or *G*, *B* is taken with the largest
+*T*, the largest *R* and the largest *G* in force since the table's last
+reset. A row pair that a raised
 *R* or ROW_MAX makes a victim pair is counted from the first cycle in which
 the new set is active, and a pair that a lowered *R* or ROW_MAX removes is no
 longer checked. A table emptied by TRK_EN (section 11.8) counts as reset.
@@ -871,6 +887,10 @@ Commit changing *T*    kept            kept             unchanged         unchan
                                                                                          activation, and a deferred mitigation is
                                                                                          made by the first activation after the
                                                                                          pending one whatever *T* is (11.2).
+Commit changing *G*    kept            kept             unchanged         unchanged      The gap decides only whether a period end
+                                                                                         mitigates. A pending mitigation and a hold
+                                                                                         do not depend on it, and the bound of
+                                                                                         section 11.7 takes the largest *G*.
 Commit changing *R*    kept with the   kept             unchanged, its    unchanged      The victims of a mitigation are fixed when
 or ROW_MAX             victims fixed                    row stays                        it is made. A row that only the new values
                        when it was                                                       make a victim is covered by the next
@@ -894,10 +914,14 @@ in cycle *L*.
    then makes a mitigation or a hold as in ACTIVE, which is served after the
    return.
 4. Whether an activation ends the period is decided with *T* of cycle *u* + 2,
-   and the victims of the mitigation it makes use *R* and ROW_MAX of cycle *u*
-   + 5, the cycle of the write. So a commit that loads in cycle *u* + 4, the
-   cycle of the decision, gives that mitigation the new *R* and ROW_MAX, and
-   a commit that loads in cycle *u* + 5 or later leaves it the old ones.
+   whether that period end mitigates or is skipped (step 2 of section 11.2)
+   with *G* of cycle *u* + 3, and the victims of the mitigation it makes use
+   *R* and ROW_MAX of cycle *u* + 5, the cycle of the write. So a commit that
+   loads in cycle *u* + 2 gives the decision of cycle *u* + 4 the new *G*, and
+   one that loads in cycle *u* + 3, the cycle before the decision, or later
+   leaves it the old *G*. A commit that loads in cycle *u* + 4, the cycle of
+   the decision, gives that mitigation the new *R* and ROW_MAX, and a commit
+   that loads in cycle *u* + 5 or later leaves it the old ones.
 5. A mitigation that is part-issued when a commit lowers *R* or ROW_MAX still
    issues every victim it was made with, including rows above the new
    ROW_MAX. One made with a smaller *R* is not widened.

@@ -10,8 +10,9 @@ Hot-row tracker design note
 =========
 
 The tracker build adds ``crn_hot_row_tracker``, which counts activations per
-row in a 16-entry table per bank and sends victim-row refreshes (VRR) for the
-row that leads a bank's table once per period. Its rules at the ports are
+row in a 16-entry table per bank. At the end of each period it sends
+victim-row refreshes (VRR) for the row that leads a bank's table, if that row
+leads the table minimum by TRK_GAP or more. Its rules at the ports are
 given in section 11 of the interface specification. This note gives the
 structure, the timing budget, the memory mapping and the derivation of the
 activation bound.
@@ -36,8 +37,10 @@ Stage  Cycle    Work
 0      *c*      lane select or queue head, RAM read address, fresh bit
 1      *c* + 1  RAM data, row compare, count increments, two levels of the
                 minimum and maximum trees
-2      *c* + 2  last two tree levels, updated entry and its new count
-3      *c* + 3  new maximum, mitigation or hold, normalization, write word
+2      *c* + 2  last two tree levels, minimum plus gap, updated entry and its
+                new count
+3      *c* + 3  new maximum, gap test, mitigation, skip or hold,
+                normalization, write word
 4      *c* + 4  RAM write, mitigation and hold to the victim generator
 =====  =======  ================================================================
 
@@ -49,6 +52,15 @@ count. Each minimum node carries the count and the count plus one, so the
 miss count needs no adder after the tree. Normalization needs no tree either,
 because the minimum is 32,768 or more exactly when every count has its top
 bit set, and then clearing the top bits subtracts 32,768.
+
+The gap test of step 2 compares the count of the new maximum with *m* + *G*.
+Stage 2 adds *G* to each of the four minimum nodes it receives, in parallel
+with the first of its two minimum levels, and the nodes carry the 17-bit sum
+to the top as they carry the count plus one. Stage 3 compares the old
+maximum and the updated count each with *m* + *G*, in parallel with the
+comparison that finds the new maximum, and takes the OR, because the new
+maximum is the larger of the two. The mitigate signal so arrives with the
+selected entry index, and the path into the count select is not lengthened.
 
 2.2 Hazards
 -----------
@@ -74,9 +86,10 @@ Stage  Longest path                                          Estimate
 1      RAM clock-to-data 0.22 ns, fresh gate, tie distance,  1.8 ns
        two levels of 20-bit compare and select
 2      two levels of 16-bit compare and select, entry        1.5 ns
-       select
-3      20-bit compare, entry decode, count select,           1.3 ns
-       16-input AND, top-bit clear
+       select (the 17-bit gap add runs beside the first
+       level)
+3      20-bit compare or 17-bit gap compare, entry decode,   1.3 ns
+       count select, 16-input AND, top-bit clear
 =====  ====================================================  ==========
 
 3. Memory
@@ -102,13 +115,14 @@ into a register when read is enabled and returns unknown data otherwise.
 4.1 Notation
 ------------
 
-Take one bank with *k* = 16 entries and period *T*. A round is the run of
-activations entered between two mitigations. A round holds at most
-*T*\ :sub:`e` = *T* + 2\ *R* activations: *T* end the period, and if a
-mitigation is still pending the bank is held, so only the at most 2\ *R* VRR
-activations of that mitigation are entered before the deferred mitigation.
-Let *m*\ (*t*) be the table minimum, and define the virtual count of row *x*
-as its count if the table holds it and *m*\ (*t*) otherwise.
+Take one bank with *k* = 16 entries, period *T* and gap *G*. A round is the
+run of activations entered between two period ends, each of which mitigates
+or skips. A round holds at most *T*\ :sub:`e` = *T* + 2\ *R* activations: *T*
+end the period, and if a mitigation is still pending the bank is held, so
+only the at most 2\ *R* VRR activations of that mitigation are entered before
+the deferred period end. Let *G*\ :sub:`e` be the larger of *G* and *T*\
+:sub:`e`. Let *m*\ (*t*) be the table minimum, and define the virtual count
+of row *x* as its count if the table holds it and *m*\ (*t*) otherwise.
 
 4.2 Minimum and virtual count
 -----------------------------
@@ -116,7 +130,7 @@ as its count if the table holds it and *m*\ (*t*) otherwise.
 The minimum never falls. A hit or a miss never lowers it, a mitigation sets an
 entry to the minimum read before the update, and normalization shifts every
 count and the minimum together, so the argument below works on counts without
-normalization. Let row *x* be mitigated at time *t*\ :sub:`0`, so its count
+normalization. A skip changes no count beyond step 1. Let row *x* be mitigated at time *t*\ :sub:`0`, so its count
 becomes *m*\ (*t*\ :sub:`0`). From then on every activation of *x* raises its
 virtual count by at least one: a hit adds one, an evicted row was at the
 minimum and re-enters at the minimum plus one, and the minimum does not fall.
@@ -134,26 +148,38 @@ Relative to the minimum, the table is the following game on *k* cups, of
 which the lowest is always empty: in every round at most *T*\ :sub:`e` units
 are added (an activation adds one to the entry it updates, and a miss adds
 one to the entry at the minimum), any rise of the minimum lowers every cup
-alike, and at the end of the round the fullest cup is emptied. Let *S*\
-:sub:`j` be the sum of the *j* fullest cups after a round. The fullest cup
-holds at least the mean of the *j* + 1 fullest, so
+alike, and at the end of the round the fullest cup is emptied if it holds *G*
+or more. The gap is measured from *m*, which is at most the minimum after
+step 1, so a skipped round ends with every cup below *G*. Let *S*\ :sub:`j` be
+the sum of the *j* fullest cups after a round. The claim is that after every
+round
 
-    *S*\ :sub:`j` (next) <= (*S*\ :sub:`j+1` + *T*\ :sub:`e`) *j* / (*j* + 1).
+    *S*\ :sub:`j` <= *j* (*G*\ :sub:`e` + *T*\ :sub:`e` (1/(*j*\ +1) + ... + 1/15)).
 
-Because the lowest cup is empty, *S*\ :sub:`15` is the total, and the
-recurrence at *j* = 15 keeps *S*\ :sub:`15` <= 15 *T*\ :sub:`e`. Working down
-gives *S*\ :sub:`j` <= *T*\ :sub:`e` *j* (1 + 1/(*j*\ +1) + ... + 1/15), so
-after a mitigation no entry exceeds the minimum by more than *T*\ :sub:`e`
-*H*\ :sub:`15` = 3.318 *T*\ :sub:`e`, and within a round by more than *T*\
-:sub:`e` (*H*\ :sub:`15` + 1).
+It holds for the empty table. A skipped round ends with *S*\ :sub:`j` < *j*
+*G*, which satisfies it. In a mitigated round the fullest cup holds at least
+the mean of the *j* + 1 fullest, so
+
+    *S*\ :sub:`j` (next) <= (*S*\ :sub:`j+1` + *T*\ :sub:`e`) *j* / (*j* + 1),
+
+and the claim for *j* + 1 gives it for *j*. At *j* = 15, *S*\ :sub:`16` =
+*S*\ :sub:`15` because the lowest cup is empty, and (15 *G*\ :sub:`e` + *T*\
+:sub:`e`) 15/16 <= 15 *G*\ :sub:`e` because *T*\ :sub:`e` <= *G*\ :sub:`e`.
+So after a round no entry exceeds the minimum by more than *G*\ :sub:`e` +
+*T*\ :sub:`e` (*H*\ :sub:`15` - 1), and within a round by more than *G*\
+:sub:`e` + *T*\ :sub:`e` *H*\ :sub:`15`, with *H*\ :sub:`15` = 3.318. Without
+the gap, or with *G* up to *T*\ :sub:`e`, this is *T*\ :sub:`e` (*H*\
+:sub:`15` + 1). A larger gap adds only its excess over *T*\ :sub:`e`,
+because a skip needs a table flatter than *G*.
 
 4.4 Growth of the minimum
 -------------------------
 
 Every count is at least the minimum, so 16 *m* is at most the sum of the
-counts. The sum grows by one per activation and exceeds 16 *m* by at most 16
-*T*\ :sub:`e` (section 4.3), so over *N* activations of the bank the minimum
-grows by at most *N* / 16 + *T*\ :sub:`e`.
+counts. The sum grows by at most one per activation and exceeds 16 *m* by
+at most 15 *G*\ :sub:`e` + *T*\ :sub:`e` <= 16 *G*\ :sub:`e` (section 4.3),
+so over *N* activations of the bank the minimum grows by at most *N* / 16 +
+*G*\ :sub:`e`.
 
 4.5 Bound at the device
 -----------------------
@@ -163,22 +189,25 @@ the mitigation by the service time. During that time the aggressor gains at
 most one more period, because the bank is then held, plus its 2\ *R* VRR
 activations, plus six activations that the device has seen and the table not
 yet (one lane ACT in the pipeline and up to five VRRs in the queue or in
-flight). Adding the three
-terms gives the bound of section 11.7 of the interface specification:
+flight). The hold does not depend on the gap, so this term is the same with
+and without it. Adding the three terms gives the bound of section 11.7 of the
+interface specification:
 
-    *B* = *T*\ :sub:`e` (*H*\ :sub:`15` + 1) + (*T* + 2\ *R* + 6) + *T*\ :sub:`e` + *N* / 16
+    *B* = (*G*\ :sub:`e` + *T*\ :sub:`e` *H*\ :sub:`15`) + (*T* + 2\ *R* + 6) + *G*\ :sub:`e` + *N* / 16
 
 with *N* the activations of the bank since the later of the table's last
 reset and the victim's last normal refresh. The terms at the reset values
-(*T* = 64, *R* = 2, *T*\ :sub:`e` = 68) are listed below.
+(*T* = 64, *R* = 2, *G* = 4, *T*\ :sub:`e` = *G*\ :sub:`e` = 68) are listed
+below. Every gap up to 18, the smallest *T*\ :sub:`e`, leaves *B* unchanged
+at every legal *T* and *R*.
 
 =========================  ===============================  ===========
 Term                       Formula                          Value
 =========================  ===============================  ===========
-spread                     *T*\ :sub:`e` (*H*\ :sub:`15`    294
-                           + 1)
+spread                     *G*\ :sub:`e` + *T*\ :sub:`e`     294
+                           *H*\ :sub:`15`
 service                    *T* + 2\ *R* + 6                 74
-minimum offset             *T*\ :sub:`e`                    68
+minimum offset             *G*\ :sub:`e`                    68
 minimum growth             *N* / 16                         *N* / 16
 =========================  ===============================  ===========
 
@@ -207,7 +236,33 @@ activations) the term is about 87,000, so the tracker protects only devices
 whose threshold is above that, or traffic that does not keep a row just below
 the table's leaders. More entries per bank reduce the term in proportion.
 
-4.7 Device threshold in the tests
+4.7 Mitigation gap
+------------------
+
+Under uniform random traffic over many rows nearly every activation misses,
+so every count stays at *m* or *m* + 1 and the top entry leads *m* by one.
+Without the gap each bank would still be mitigated every period, and the VRR
+bank-busy time would grow with the ACT rate alone, at about 1.53 times the
+ACTs per bank per cycle at the reset values. A gap of 2 or more needs a hit
+in the table, which random traffic over 2\ :sup:`18` rows makes about once in 16,000 activations. The reset value 4 leaves room for
+traffic over fewer rows and, being below the smallest *T*\ :sub:`e` of 18,
+leaves *B* unchanged.
+
+The gap is measured from *m*, the lowest count before step 1, not from the
+lowest count after it. *m* is the count that the mitigation gives the
+selected entry and is already carried to stage 3. The minimum after step 1
+is *m* + 1 when the updated entry was the only one at *m*, which would need
+an equality flag through the minimum trees of stages 1 and 2, the longest
+paths of the pipeline. The two differ by at most one, and the derivation of
+section 4.3 holds for either.
+
+A period end with a mitigation pending holds the bank whatever the gap, so
+the service term of section 4.5 stays one period. A skip selects nothing,
+so the tie pointer stays and the rotation among equal counts continues at the
+next mitigation. The gap of a decision is taken in stage 2, one cycle after
+*T*, because that is where *m* + *G* is formed.
+
+4.8 Device threshold in the tests
 ---------------------------------
 
 The unit testbench checks every activation against *B* rounded up, with *N*
@@ -279,18 +334,20 @@ and a row that only the new radius makes a victim is covered by the next
 mitigation of its aggressor, which the bound of section 4.5 already allows
 for (the activations of the aggressor since the load are at most those since
 its previous mitigation). The period end is decided in stage 1 with *T* of
-that cycle, while *R* and ROW_MAX are read in stage 4. Carrying *R* and
-ROW_MAX along the pipeline would cost 21 flops per stage and rank and give
-no protection, so the specification states the two cycles instead.
+that cycle, the gap test takes *G* in stage 2, and *R* and ROW_MAX are read
+in stage 4. Carrying *G*, *R* and ROW_MAX along the pipeline would cost up to
+29 flops per stage and rank and give no protection, so the specification
+states the three cycles instead.
 
 A deferred mitigation sets the period to its largest value, 1,023, rather
 than to *T*. With the old value a commit that raised *T* while a bank was held
 postponed the deferred mitigation by the difference, so step 3 of section
 11.2 held only for a constant *T*. The 11-bit compare of stage 1 then ends the
 period at the first activation whatever *T* is. The bound of section 4.5 is
-taken with the largest *T* and *R* in force since the table's last reset,
-because a round holds at most *T* + 2\ *R* activations of the period in which
-it started.
+taken with the largest *T*, *R* and *G* in force since the table's last
+reset, because a round holds at most *T* + 2\ *R* activations of the period in
+which it started, and a skip leaves every entry within the *G* of its own
+decision.
 
 6. Verification
 ===============
