@@ -292,23 +292,43 @@ checks.
 -----------------------------------
 
 While a VRR to a bank is in the output register, one count of that bank is
-reserved: the bank is blocked if count + 1 is at or above RAA_MMT. A VRR
-candidate is eligible only while count, plus VRRs handshaken but not yet
-counted, plus the reservation, plus one, is below both the RAA_MMT of the
-rank's active set and the RAA_MMT of the shadow set. The extra one leaves
-room for a legal ACT in the cycle between the eligibility check and the
-reservation reaching the mask, which TRK_ACT_SPACING limits to one ACT. The
-reservation is released when the VRR is counted or replaced. So a waiting VRR
-can never push a count past the ceiling.
+reserved: the bank is blocked if count + 1 is at or above RAA_MMT. The
+reservation is released when the VRR is counted or replaced.
 
-The shadow value is needed because a commit can load in the cycle of the
-eligibility check or in the next one, before the VRR reaches the output
-register. Such a load installs the shadow set of the check's cycle, because a
-register write completes at most every other cycle and a shadow write is
-refused while a commit is pending. Once the VRR is in the output register the
-rank cannot load again until the VRR has been counted (section 8.1), so the
-RAA_MMT in force when the VRR is counted is never below the one that made it
-eligible.
+``vrr_ok`` of a bank is a register. It is high in cycle *t* + 1 if and only
+if, in cycle *t*, the rank is neither DISABLED nor OPENING and
+
+    count + *P* + 3 < min(RAA_MMT of the active set, RAA_MMT of the shadow set)
+
+where *P* is the number of VRRs to the bank handshaken in cycle *t* - 1 (not
+yet counted) plus the reservation. A VRR candidate of the bank is eligible only
+while ``vrr_ok`` is high. In addition, no VRR candidate of any rank is shown
+in a cycle whose shadow RAA_MMT differs from the one of the previous cycle.
+
+The check is made one cycle before the candidate is shown, so it covers what
+that cycle can add to count + *P*: one legal ACT (TRK_ACT_SPACING) and one VRR
+to the bank loaded into the output register. A VRR handshaken in cycle *t* was
+already counted as the reservation. In the cycle in which the candidate is
+shown, count + *P* + 1 is therefore below both RAA_MMTs of that cycle (the
+active one can only change to the shadow one of the check, and the shadow one
+is unchanged, as given below). The VRR reaches the output register two cycles
+later and the mask one cycle after that. The remaining one leaves room for a
+legal ACT before that, which TRK_ACT_SPACING limits to one ACT over the three
+cycles from the check. So a waiting VRR can never push a count past the
+ceiling.
+
+The shadow value is needed because a commit can load in the cycle in which the
+candidate is shown or in the next one, before the VRR reaches the output
+register. Such a load installs the shadow set of the cycle in which the
+candidate is shown, because a register write completes at most every other
+cycle and a shadow write is refused while a commit is pending. That shadow set
+is the one of the check, because no candidate is shown in a cycle whose shadow
+RAA_MMT has just changed. Without that rule a shadow write completing in cycle
+*t* and a commit write completing two cycles later, which loads in its own
+cycle, would install a lower RAA_MMT than the check used. Once the VRR is in
+the output register the rank cannot load again until the VRR has been counted
+(section 8.1), so the RAA_MMT in force when the VRR is counted is never below
+the one that made it eligible.
 
 6. Refresh credit and deadline classes
 ======================================
@@ -781,7 +801,8 @@ waiting class-1 request (section 6.5). The candidate is class 2 when its bank
 is held and class 1 otherwise, and it is shown only while
 
 * TRK_EN is 1 and the rank is ACTIVE,
-* ``vrr_ok`` of its bank is high (section 5.4),
+* ``vrr_ok`` of its bank is high and the shadow RAA_MMT is the one of the
+  previous cycle (section 5.4),
 * the rank's VRR queue holds two or fewer VRRs.
 
 11.6 Hold
