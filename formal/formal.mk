@@ -35,9 +35,14 @@ formal: formal-proofs formal-sva
 # timed-out task fails the target, and so does a missing status file. A task
 # listed in known_issues.txt may end in PASS or FAIL and is not counted; any
 # other result of it fails the target all the same.
-formal-proofs: $(FORMAL_PROOFS:%=formal-%)
-	@printf '%-40s %-8s %-8s %s\n' task status seconds note
-	@status=0; for proof in $(FORMAL_PROOFS); do \
+#
+# The proof files run as the jobs of one make of FORMAL_JOBS jobs, whose job
+# server sby joins, so the tasks of every file share FORMAL_JOBS processes.
+formal-proofs:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=formal-%) || status=1; \
+	printf '%-40s %-8s %-8s %s\n' task status seconds note; \
+	for proof in $(FORMAL_PROOFS); do \
 	  for dir in $(FORMAL_DIR)/$$proof/task_*; do \
 	    task=$$proof:$${dir##*/task_}; \
 	    result=$$(cat "$$dir/status" 2>/dev/null | cut -d' ' -f1); \
@@ -55,13 +60,17 @@ formal-proofs: $(FORMAL_PROOFS:%=formal-%)
 	[[ $$status == 0 ]] || { echo "formal: a proof did not pass"; exit 1; }; \
 	echo "formal: every proof passed, known issues aside"
 
+# FORMAL_TIMEOUT limits the processor time of every process of a proof file,
+# which a machine with fewer cores than jobs does not stretch. The wall-clock
+# limit, four times longer, only ends a proof file that waits on nothing.
 $(FORMAL_PROOFS:%=formal-%): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $(FORMAL_DIR)/$*
 	@mkdir -p $(FORMAL_DIR)/$*
 	@echo "formal $*: sby, log in $(FORMAL_DIR)/$*.log"
-	@cd $(FORMAL_SRC) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
-	  sby -f -j $(FORMAL_JOBS) --prefix $(CURDIR)/$(FORMAL_DIR)/$*/task $*.sby \
+	+@cd $(FORMAL_SRC) && TMPDIR=/tmp timeout $$(($(FORMAL_TIMEOUT) * 4)) bash -c \
+	  'ulimit -c 0 && ulimit -S -t $(FORMAL_TIMEOUT) && ulimit -H -t $$(($(FORMAL_TIMEOUT) + 10)) && exec "$$@"' \
+	  sby sby -f -j $(FORMAL_JOBS) --prefix $(CURDIR)/$(FORMAL_DIR)/$*/task $*.sby \
 	  > $(CURDIR)/$(FORMAL_DIR)/$*.log 2>&1 \
 	  || { grep -E 'DONE|failed|Unreached|ERROR' $(CURDIR)/$(FORMAL_DIR)/$*.log | tail -n 20; \
 	       grep -q '^$*:' $(CURDIR)/$(FORMAL_KNOWN) \
