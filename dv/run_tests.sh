@@ -23,8 +23,13 @@ LINT_WAIVERS=${LINT_WAIVERS:-rtl/lint_waivers.vlt}
 TB_CONTROLS=${TB_CONTROLS:-dv/tb/crn_tb.vlt}
 TB_MAKE=${TB_MAKE:-dv/tb/crn_tb_opt.mk}
 JOBS=${JOBS:-$(nproc)}
-TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
+
+# A run's limit is processor time, which a machine with fewer cores than jobs
+# does not stretch. The wall-clock limit, four times longer, only ends a run
+# that waits on nothing.
+TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+TEST_WALL_LIMIT=$((TEST_TIMEOUT * 4))
 TB_TOP=crn_tb
 
 # COVERAGE=1 builds with line, branch and cover-point coverage, and each run
@@ -102,8 +107,9 @@ run_one() {
   fi
 
   start=$EPOCHREALTIME
-  timeout -k 10 "$TEST_TIMEOUT" "${BACKEND[@]}" run "$dir" "$test" "$seed" \
-    < /dev/null > "$log" 2>&1
+  timeout -k 10 "$TEST_WALL_LIMIT" bash -c \
+    'ulimit -c 0 && ulimit -S -t "$0" && ulimit -H -t $(($0 + 10)) && exec "$@"' \
+    "$TEST_TIMEOUT" "${BACKEND[@]}" run "$dir" "$test" "$seed" < /dev/null > "$log" 2>&1
   rc=$?
   end=$EPOCHREALTIME
 
@@ -116,8 +122,10 @@ run_one() {
   result_count=$(grep -cE "$RESULT_PATTERN" "$log")
 
   status=FAIL
-  if [[ $rc -eq 124 || $rc -eq 137 ]]; then
-    reason="timed out after ${TEST_TIMEOUT} s"
+  if [[ $rc -eq 152 ]]; then
+    reason="timed out after ${TEST_TIMEOUT} s of processor time"
+  elif [[ $rc -eq 124 || $rc -eq 137 ]]; then
+    reason="timed out after ${TEST_TIMEOUT} s of processor time or ${TEST_WALL_LIMIT} s"
   elif [[ -n $errors ]]; then
     reason="error: $errors"
   elif [[ $result_count -eq 0 ]]; then
