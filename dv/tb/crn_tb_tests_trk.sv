@@ -666,28 +666,6 @@ module crn_tb_tests_trk
 
   bit spacing_sva_off;
 
-  // The injected ACTs break the spacing rule and can meet a lane-1 ACT of
-  // the same rank, which the lane-rule assertions of the tracker and of the
-  // injected rank's table pipeline flag. Verilator applies $assertoff to
-  // every assertion of the model whatever its scope argument, so these
-  // checks are turned off through their own enables and every other
-  // assertion stays on.
-  if (TRACKER_EN) begin : g_sva_control
-    bit lane_rules;
-    initial lane_rules = !$test$plusargs("crn_act_errors");
-
-    always @(spacing_sva_off) begin
-      crn_tb.u_dut.g_tracker.u_tracker.u_sva.lane_rules = lane_rules && !spacing_sva_off;
-    end
-
-    for (genvar r = 0; r < RANKS; r++) begin : g_rank
-      always @(spacing_sva_off) begin
-        crn_tb.u_dut.g_tracker.u_tracker.g_rank[r].u_pipe.u_sva.lane_rules =
-            lane_rules && !(spacing_sva_off && (sp_rank == r));
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Hot-row traffic in the other tests (tracker build)
   // ---------------------------------------------------------------------------
