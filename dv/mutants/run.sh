@@ -24,6 +24,11 @@ mkdir -p "$out"
 # build is most of a row's time.
 export MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 export TMPDIR=/tmp
+
+# Every copy compiles through one compiler cache, which keeps each object
+# under a hash of its preprocessed source and options. A row compiles again
+# only the objects that its fault changes.
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 export BUILD_TIMEOUT=${MUTANT_BUILD_TIMEOUT:-1200}
 export TEST_TIMEOUT=${MUTANT_TEST_TIMEOUT:-600}
 export ROW_TIMEOUT=${MUTANT_ROW_TIMEOUT:-1800}
