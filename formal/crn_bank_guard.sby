@@ -44,7 +44,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 banks000: read_slang --no-implicit-memories -G FIRST_BANK=0 -G LAST_BANK=3 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_rank_if.sv crn_block_if.sv crn_err_if.sv crn_bank_guard.sv crn_bank_guard_formal.sv --top crn_bank_guard_formal
