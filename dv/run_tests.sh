@@ -35,8 +35,9 @@ TB_TOP=crn_tb
 # COVERAGE=1 builds with line, branch and cover-point coverage, and each run
 # writes its own data file next to its log
 COVERAGE=${COVERAGE:-0}
+COVERAGE_CONTROLS=${COVERAGE_CONTROLS:-dv/coverage/coverage.vlt}
 COVERAGE_FLAGS=()
-[[ $COVERAGE == 1 ]] && COVERAGE_FLAGS=(--coverage-line --coverage-user)
+[[ $COVERAGE == 1 ]] && COVERAGE_FLAGS=(--coverage-line --coverage-user "$COVERAGE_CONTROLS")
 
 # One compiler cache for every build of a run, the mutant copies included. It
 # keeps each object under a hash of its preprocessed source and options, so a
