@@ -281,6 +281,16 @@ it covers, so it clears several requests at once. The candidate is class 1 if
 no covered bank is at or above RAA_MMT and class 2 otherwise. A set with a bank
 at the ceiling is chosen before a set without one.
 
+In the tracker build a bank also needs RFM while its count is at or above the
+lower of the RAA_MMT of the active set and the RAA_MMT of the shadow set, less
+3, and always if that value is below 3. This is the count from which
+``vrr_ok`` is low with no VRR of the bank in flight (section 5.4), so a held
+bank whose VRR waits for ``vrr_ok`` always has an RFM request. The candidate
+of cycle *t* compares the counts of cycle *t* with the thresholds (RAA_IMT, and
+this one in the tracker build) of cycle *t* - 1. A count falls only by a
+decrement, so with RFM_DEC = 0 such a bank waits for a refresh, and with
+REF_DEC = 0 as well it stays at its count and blocked.
+
 Nothing raises a count that is at or above both the RAA_MMT in force in this
 cycle and the one in force in the previous cycle, except an ACT that breaks the
 lane rules. The previous cycle
@@ -313,8 +323,8 @@ shown, count + *P* + 1 is therefore below both RAA_MMTs of that cycle (the
 active one can only change to the shadow one of the check, and the shadow one
 is unchanged, as given below). The VRR reaches the output register two cycles
 later and the mask one cycle after that. The remaining one leaves room for a
-legal ACT before that, which TRK_ACT_SPACING limits to one ACT over the three
-cycles from the check. So a waiting VRR can never push a count past the
+legal ACT before that, which TRK_ACT_SPACING limits to one ACT over the four
+cycles from the check to the cycle before the reservation reaches the mask. So a waiting VRR can never push a count past the
 ceiling.
 
 The shadow value is needed because a commit can load in the cycle in which the
@@ -878,9 +888,9 @@ then ACTIVE            TRK_EN stays 1                   after the               
 (RANK_EN cleared and                                    conservative                     relies on RFM, which is the device's own
 set)                                                    start held back                  mitigation and is not trusted in this
                                                         by ``vrr_ok``                    build, so the mitigation is not dropped.
-                                                        until the first
-                                                        decrement of the
-                                                        bank (5.4)
+                                                        until the count
+                                                        is RAA_MMT - 4
+                                                        or lower (5.4)
 TRK_EN cleared         dropped         dropped, the     not shown from    emptied, in    The user has declared the device's own
                        in *L* + 1      bank is no       *L* + 1           flight         mitigation sufficient. RFM accounting
                                        longer blocked                     activations    goes on.
