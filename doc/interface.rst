@@ -286,8 +286,9 @@ lower of the RAA_MMT of the active set and the RAA_MMT of the shadow set, less
 3, and always if that value is below 3. This is the count from which
 ``vrr_ok`` is low with no VRR of the bank in flight (section 5.4), so a held
 bank whose VRR waits for ``vrr_ok`` always has an RFM request. The candidate
-of cycle *t* compares the counts of cycle *t* with the thresholds (RAA_IMT, and
-this one in the tracker build) of cycle *t* - 1. A count falls only by a
+of cycle *t* compares the counts of cycle *t* with RAA_IMT of cycle *t* - 1 in
+the base build, and with the lower of RAA_IMT and this value, both of cycle
+*t* - 2, in the tracker build. A count falls only by a
 decrement, so with RFM_DEC = 0 such a bank waits for a refresh, and with
 REF_DEC = 0 as well it stays at its count and blocked.
 
