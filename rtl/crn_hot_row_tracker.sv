@@ -80,6 +80,7 @@ module crn_hot_row_tracker
         .rst_n     (rst_n),
         .trk_en    (trk_en),
         .trk_period(cfg.active[r].trk_period),
+        .trk_gap   (cfg.active[r].trk_gap),
         .lane_valid(lane_valid_q),
         .lane_rank (lane_rank_q),
         .lane_bank (lane_bank_q),

@@ -43,6 +43,7 @@ package crn_pkg;
   localparam int FORCE_WIDTH        = 5;
   localparam int TRK_PERIOD_WIDTH   = 10;
   localparam int RADIUS_WIDTH       = 3;
+  localparam int TRK_GAP_WIDTH      = 8;
   localparam int TRK_COUNT_WIDTH    = 16;
   localparam int EVENT_COUNT_WIDTH  = 32;
   localparam int APB_ADDR_WIDTH     = 12;
@@ -80,6 +81,7 @@ package crn_pkg;
   localparam logic [RAA_WIDTH-1:0]        RFM_DEC_RESET      = 10'd64;
   localparam logic [TRK_PERIOD_WIDTH-1:0] TRK_PERIOD_RESET   = 10'd64;
   localparam logic [RADIUS_WIDTH-1:0]     RADIUS_RESET       = 3'd2;
+  localparam logic [TRK_GAP_WIDTH-1:0]    TRK_GAP_RESET      = 8'd2;
   localparam logic [ROW_WIDTH-1:0]        ROW_MAX_RESET      = '1;
 
   // ---------------------------------------------------------------------------
@@ -148,6 +150,7 @@ package crn_pkg;
     logic [RAA_WIDTH-1:0]        rfm_dec;
     logic [TRK_PERIOD_WIDTH-1:0] trk_period;
     logic [RADIUS_WIDTH-1:0]     blast_radius;
+    logic [TRK_GAP_WIDTH-1:0]    trk_gap;
     logic [ROW_WIDTH-1:0]        row_max;
   } cfg_t;
 
@@ -170,6 +173,7 @@ package crn_pkg;
     rfm_dec:      RFM_DEC_RESET,
     trk_period:   TRK_PERIOD_RESET,
     blast_radius: RADIUS_RESET,
+    trk_gap:      TRK_GAP_RESET,
     row_max:      ROW_MAX_RESET
   };
 

@@ -95,6 +95,7 @@ module crn_regs
   localparam int MODE_REF_PER_BANK_LSB = 0;
   localparam int MODE_RFM_ALL_BANK_LSB = 1;
   localparam int MODE_TRK_EN_LSB = 2;
+  localparam int TRK_GAP_LSB = 24;
   localparam int STATUS_ROUND_LSB = 8;
   localparam int STATUS_STATE_LSB = 12;
   localparam int STATUS_FORCED_LSB = 15;
@@ -167,7 +168,8 @@ module crn_regs
     word_raa_th = word_t'(shadow_q.raa_imt) | (word_t'(shadow_q.raa_mmt) << HIGH_FIELD_LSB);
     word_raa_dec = word_t'(shadow_q.ref_dec) | (word_t'(shadow_q.rfm_dec) << HIGH_FIELD_LSB);
     word_trk_cfg = word_t'(shadow_q.trk_period)
-                 | (word_t'(shadow_q.blast_radius) << HIGH_FIELD_LSB);
+                 | (word_t'(shadow_q.blast_radius) << HIGH_FIELD_LSB)
+                 | (word_t'(shadow_q.trk_gap) << TRK_GAP_LSB);
     word_row_max = word_t'(shadow_q.row_max);
   end
 
@@ -499,6 +501,7 @@ module crn_regs
       if (write_en[SEL_TRK_CFG]) begin
         shadow_q.trk_period   <= write_data_q[TRK_PERIOD_WIDTH-1:0];
         shadow_q.blast_radius <= write_data_q[HIGH_FIELD_LSB+:RADIUS_WIDTH];
+        shadow_q.trk_gap      <= write_data_q[TRK_GAP_LSB+:TRK_GAP_WIDTH];
       end
       if (write_en[SEL_ROW_MAX]) begin
         shadow_q.row_max <= write_data_q[ROW_WIDTH-1:0];

@@ -11,6 +11,7 @@ module crn_trk_pipe
     input logic                        rst_n,
     input logic                        trk_en,
     input logic [TRK_PERIOD_WIDTH-1:0] trk_period,
+    input logic [   TRK_GAP_WIDTH-1:0] trk_gap,
 
     // ACT lanes, registered
     input logic [ACT_LANES-1:0]                 lane_valid,
@@ -48,6 +49,7 @@ module crn_trk_pipe
   // verilog_format: on
 
   typedef logic [TRK_COUNT_WIDTH-1:0] count_t;
+  typedef logic [TRK_COUNT_WIDTH:0] gap_sum_t;
   typedef logic [IDX_WIDTH-1:0] idx_t;
 
   typedef struct packed {
@@ -70,6 +72,14 @@ module crn_trk_pipe
     idx_t   idx;
   } min_node_t;
 
+  // The last two minimum levels also carry the count plus the gap
+  typedef struct packed {
+    count_t   count;
+    count_t   count_inc;
+    gap_sum_t count_gap;
+    idx_t     idx;
+  } min_top_node_t;
+
   // Maximum tree node orders by count, then by closeness to the tie pointer
   typedef struct packed {
     count_t count;
@@ -78,6 +88,11 @@ module crn_trk_pipe
   } max_node_t;
 
   function automatic min_node_t min_pick(input min_node_t low, input min_node_t high);
+    return (high.count < low.count) ? high : low;
+  endfunction
+
+  function automatic min_top_node_t min_top_pick(input min_top_node_t low,
+                                                 input min_top_node_t high);
     return (high.count < low.count) ? high : low;
   endfunction
 
@@ -116,6 +131,7 @@ module crn_trk_pipe
   idx_t                             p3_upd_idx_q;
   count_t                           p3_upd_count_q;
   count_t                           p3_min_q;
+  gap_sum_t                         p3_min_gap_q;
   max_node_t                        p3_max_q;
   logic                             p3_period_end_q;
   logic      [TRK_PERIOD_WIDTH-1:0] p3_period_next_q;
@@ -373,17 +389,27 @@ module crn_trk_pipe
   // ---------------------------------------------------------------------------
   // Stage 3: last tree levels, updated entry
   // ---------------------------------------------------------------------------
-  min_node_t min_top [TREE_LEAVES/2];
-  max_node_t max_top [TREE_LEAVES/2];
-  min_node_t min_all;
-  max_node_t max_all;
+  min_top_node_t min_gap_leaf[TREE_LEAVES];
+  min_top_node_t min_top     [TREE_LEAVES/2];
+  max_node_t     max_top     [TREE_LEAVES/2];
+  min_top_node_t min_all;
+  max_node_t     max_all;
 
+  // The gap add runs beside the first compare level
   always_comb begin
+    for (int i = 0; i < TREE_LEAVES; i++) begin
+      min_gap_leaf[i] = '{
+          count: p2_min_q[i].count,
+          count_inc: p2_min_q[i].count_inc,
+          count_gap: gap_sum_t'(p2_min_q[i].count) + gap_sum_t'(trk_gap),
+          idx: p2_min_q[i].idx
+      };
+    end
     for (int i = 0; i < TREE_LEAVES / 2; i++) begin
-      min_top[i] = min_pick(p2_min_q[2*i], p2_min_q[2*i+1]);
+      min_top[i] = min_top_pick(min_gap_leaf[2*i], min_gap_leaf[2*i+1]);
       max_top[i] = max_pick(p2_max_q[2*i], p2_max_q[2*i+1]);
     end
-    min_all = min_pick(min_top[0], min_top[1]);
+    min_all = min_top_pick(min_top[0], min_top[1]);
     max_all = max_pick(max_top[0], max_top[1]);
   end
 
@@ -399,6 +425,7 @@ module crn_trk_pipe
       p3_upd_idx_q     <= '0;
       p3_upd_count_q   <= '0;
       p3_min_q         <= '0;
+      p3_min_gap_q     <= '0;
       p3_max_q         <= '0;
       p3_period_end_q  <= 1'b0;
       p3_period_next_q <= '0;
@@ -412,6 +439,7 @@ module crn_trk_pipe
       p3_upd_idx_q     <= p2_hit_q ? p2_hit_idx_q : min_all.idx;
       p3_upd_count_q   <= p2_hit_q ? p2_hit_inc_q : min_all.count_inc;
       p3_min_q         <= min_all.count;
+      p3_min_gap_q     <= min_all.count_gap;
       p3_max_q         <= max_all;
       p3_period_end_q  <= p2_period_end_q;
       p3_period_next_q <= p2_period_next_q;
@@ -422,12 +450,14 @@ module crn_trk_pipe
   // Stage 4: mitigation, normalization, write word
   // ---------------------------------------------------------------------------
   // The updated entry gained one count, so the new maximum is either the old
-  // maximum or the updated entry.
+  // maximum or the updated entry. The gap test takes the larger of the two.
   idx_t                  upd_rdist;
   logic                  upd_beats;
   idx_t                  mit_idx;
+  logic                  gap_met;
   logic                  mitigate;
   logic                  hold;
+  logic                  skip;
   word_t                 new_word;
   logic                  normalize;
   logic  [ROW_WIDTH-1:0] new_mit_row;
@@ -437,8 +467,11 @@ module crn_trk_pipe
                   || ({p3_upd_count_q, upd_rdist} > {p3_max_q.count, p3_max_q.rdist});
 
   assign mit_idx  = upd_beats ? p3_upd_idx_q : p3_max_q.idx;
-  assign mitigate = p3_period_end_q && !pending[p3_bank_q];
+  assign gap_met  = (gap_sum_t'(p3_max_q.count) >= p3_min_gap_q)
+                 || (gap_sum_t'(p3_upd_count_q) >= p3_min_gap_q);
+  assign mitigate = p3_period_end_q && !pending[p3_bank_q] && gap_met;
   assign hold     = p3_period_end_q && pending[p3_bank_q];
+  assign skip     = p3_period_end_q && !pending[p3_bank_q] && !gap_met;
 
   always_comb begin
     new_word                           = p3_word_q;
@@ -455,10 +488,12 @@ module crn_trk_pipe
       new_word.entry[mit_idx].count = p3_min_q;
       new_word.tie                  = mit_idx + 1'b1;
       new_word.period               = '0;
-    end else if (p3_period_end_q) begin
+    end else if (hold) begin
       // Deferred: park at the top, so that a commit raising TRK_PERIOD
       // cannot postpone the mitigation owed once the pending one is issued.
       new_word.period = '1;
+    end else if (skip) begin
+      new_word.period = '0;
     end else begin
       new_word.period = p3_period_next_q;
     end

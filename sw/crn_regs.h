@@ -57,7 +57,7 @@
 #define CRN_MODE_RESET                        0x00000000u
 #define CRN_RAA_TH_RESET                      0x00C00040u
 #define CRN_RAA_DEC_RESET                     0x00400040u
-#define CRN_TRK_CFG_RESET                     0x00020040u
+#define CRN_TRK_CFG_RESET                     0x02020040u
 #define CRN_ROW_MAX_RESET                     0x0003FFFFu
 #define CRN_ERR_CAPTURE_RESET                 0x00000000u
 #define CRN_BUILD_RESET_BASE                  0x00000000u
@@ -145,6 +145,8 @@
 #define CRN_TRK_CFG_TRK_PERIOD_MASK           0x000003FFu
 #define CRN_TRK_CFG_BLAST_RADIUS_SHIFT        16u
 #define CRN_TRK_CFG_BLAST_RADIUS_MASK         0x00070000u
+#define CRN_TRK_CFG_TRK_GAP_SHIFT             24u
+#define CRN_TRK_CFG_TRK_GAP_MASK              0xFF000000u
 
 /* ROW_MAX */
 #define CRN_ROW_MAX_ROW_MAX_SHIFT             0u
@@ -210,6 +212,7 @@
 #define CRN_TRK_PERIOD_MIN                    16u
 #define CRN_BLAST_RADIUS_MIN                  1u
 #define CRN_BLAST_RADIUS_MAX                  4u
+#define CRN_TRK_GAP_MAX                       255u
 #define CRN_ROW_MAX_MIN                       1u
 
 /* TREFI fractional bits */
