@@ -13,6 +13,7 @@ module crn_trk_pipe_cover
     input logic                       p3_valid_q,
     input logic                       p3_hit_q,
     input logic [TRK_COUNT_WIDTH-1:0] p3_min_q,
+    input logic [  TRK_COUNT_WIDTH:0] p3_min_gap_q,
     input logic [     WORD_WIDTH-1:0] p3_word_q,
     input logic [              3:0]   p3_upd_idx_q,
     input logic [TRK_COUNT_WIDTH-1:0] p3_upd_count_q,
@@ -20,6 +21,7 @@ module crn_trk_pipe_cover
     input logic                       upd_beats,
     input logic [              3:0]   mit_idx,
     input logic                       mitigate,
+    input logic                       skip,
     input logic                       normalize,
     input logic                       vrr_room,
     input logic                       vrr_cancel,
@@ -68,6 +70,25 @@ module crn_trk_pipe_cover
 
   c_trk_normalize :
   cover property (trk_en && p3_valid_q && normalize);
+
+  // ---------------------------------------------------------------------------
+  // Mitigation gap
+  // ---------------------------------------------------------------------------
+  logic [TRK_PERIOD_WIDTH-1:0] p3_period;
+
+  assign p3_period = p3_word_q[TRACKER_ENTRIES*ENTRY_WIDTH+:TRK_PERIOD_WIDTH];
+
+  c_trk_gap_skip :
+  cover property (trk_en && p3_valid_q && skip);
+
+  // The top entry leads the minimum by exactly a non-zero TRK_GAP
+  c_trk_gap_exact :
+  cover property (trk_en && p3_valid_q && mitigate && ({1'b0, top} == p3_min_gap_q)
+                  && (p3_min_gap_q != {1'b0, p3_min_q}));
+
+  // A deferred period end, made after a hold, skipped by the gap
+  c_trk_gap_deferred_skip :
+  cover property (trk_en && p3_valid_q && skip && (&p3_period));
 
   // Equal counts at the top, the pointer picks one after the lowest
   c_trk_tie_rotation :
@@ -118,6 +139,7 @@ bind crn_trk_pipe crn_trk_pipe_cover #(
     .p3_valid_q    (p3_valid_q),
     .p3_hit_q      (p3_hit_q),
     .p3_min_q      (p3_min_q),
+    .p3_min_gap_q  (p3_min_gap_q),
     .p3_word_q     (p3_word_q),
     .p3_upd_idx_q  (p3_upd_idx_q),
     .p3_upd_count_q(p3_upd_count_q),
@@ -125,6 +147,7 @@ bind crn_trk_pipe crn_trk_pipe_cover #(
     .upd_beats     (upd_beats),
     .mit_idx       (mit_idx),
     .mitigate      (mitigate),
+    .skip          (skip),
     .normalize     (normalize),
     .vrr_room      (vrr_room),
     .vrr_cancel    (|(squash & flight_vrr)),

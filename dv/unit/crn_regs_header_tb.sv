@@ -127,6 +127,7 @@ module crn_regs_header_tb;
     add_field("RAA_DEC", "RFM_DEC", 16, 10, 64, 0, 1023, 0);
     add_field("TRK_CFG", "TRK_PERIOD", 0, 10, 64, 16, 1023, 0);
     add_field("TRK_CFG", "BLAST_RADIUS", 16, 3, 2, 1, 4, 0);
+    add_field("TRK_CFG", "TRK_GAP", 24, 8, 2, 0, 255, 0);
     add_field("ROW_MAX", "ROW_MAX", 0, 18, 'h3FFFF, 1, 'h3FFFF, 0);
     add_field("ERR_CAPTURE", "ROW", 0, 18, 0, 0, 'h3FFFF, 1);
     add_field("ERR_CAPTURE", "BANK", 18, 5, 0, 0, 31, 1);
@@ -410,6 +411,7 @@ module crn_regs_header_tb;
     c.rfm_dec      = RAA_WIDTH'(get_field("RAA_DEC", "RFM_DEC", model["RAA_DEC"]));
     c.trk_period   = TRK_PERIOD_WIDTH'(get_field("TRK_CFG", "TRK_PERIOD", model["TRK_CFG"]));
     c.blast_radius = RADIUS_WIDTH'(get_field("TRK_CFG", "BLAST_RADIUS", model["TRK_CFG"]));
+    c.trk_gap      = TRK_GAP_WIDTH'(get_field("TRK_CFG", "TRK_GAP", model["TRK_CFG"]));
     c.row_max      = ROW_WIDTH'(get_field("ROW_MAX", "ROW_MAX", model["ROW_MAX"]));
     return c;
   endfunction
@@ -596,6 +598,8 @@ module crn_regs_header_tb;
               "TRK_CFG", "BLAST_RADIUS")].low);
     expect_eq("CRN_BLAST_RADIUS_MAX", header("CRN_BLAST_RADIUS_MAX"), fields[field_index(
               "TRK_CFG", "BLAST_RADIUS")].high);
+    expect_eq("CRN_TRK_GAP_MAX", header("CRN_TRK_GAP_MAX"), fields[field_index("TRK_CFG", "TRK_GAP"
+              )].high);
     expect_eq("CRN_ROW_MAX_MIN", header("CRN_ROW_MAX_MIN"), fields[field_index("ROW_MAX", "ROW_MAX"
               )].low);
     expect_eq("CRN_TREFI_FRAC_BITS", header("CRN_TREFI_FRAC_BITS"), 8);

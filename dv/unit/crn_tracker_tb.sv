@@ -77,12 +77,15 @@ module crn_tracker_tb;
     assign rank_bus.state[r] = state_q[r];
   end
 
-  // Largest T and R since the table was emptied, limit of a deferred period
+  // Largest T, R and G since the table was emptied, limit of a deferred period
   int m_period_max[NUM_RANKS];
   int m_radius_max[NUM_RANKS];
+  int m_gap_max   [NUM_RANKS];
   int m_hold_limit[NUM_RANKS][BANKS];
   int m_deferred_raised;
+  int gap_override;
   int run_t_eff_max;
+  int run_gap_max;
 
   // ---------------------------------------------------------------------------
   // Table model, written from the tracker rules
@@ -96,6 +99,7 @@ module crn_tracker_tb;
     bit decided;
     bit mitigate;
     int t_limit;
+    int gap;
   } op_t;
 
   typedef struct {
@@ -113,6 +117,8 @@ module crn_tracker_tb;
   op_t  m_flight          [NUM_RANKS][    $];
   int   m_spread_max;
   int   m_mitigations;
+  int   m_skips;
+  int   m_deferred_skips;
   int   m_holds;
   int   m_cancels;
   int   m_normalized;
@@ -134,6 +140,7 @@ module crn_tracker_tb;
     m_flight[r].delete();
     m_period_max[r] = int'(cfg_q[r].trk_period);
     m_radius_max[r] = int'(cfg_q[r].blast_radius);
+    m_gap_max[r]    = int'(cfg_q[r].trk_gap);
   endfunction
 
   // Victims at distance 1 .. R, nearest first, lower side first, in range
@@ -143,7 +150,7 @@ module crn_tracker_tb;
     radius  = int'(cfg_q[r].blast_radius);
     row_max = int'(cfg_q[r].row_max);
     m_victims[r][b].delete();
-    if (test_name == "adversarial" && row == 3000) adv_a_mitigations++;
+    if (test_name.substr(0, 10) == "adversarial" && row == 3000) adv_a_mitigations++;
     for (int d = 1; d <= radius; d++) begin
       if (row - d >= 0 && row - d <= row_max) m_victims[r][b].push_back(row - d);
       if (row + d <= row_max) m_victims[r][b].push_back(row + d);
@@ -151,10 +158,35 @@ module crn_tracker_tb;
     m_mitigations++;
   endfunction
 
+  // Lead of the top entry over the lowest count, as a decision on an
+  // activation of row would see it, table unchanged
+  function automatic int model_lead(input int r, input int b, input int row);
+    int counts[ENTRIES];
+    int low;
+    int low_idx;
+    int hit;
+    int top;
+    low     = m_cnt[r][b][0];
+    low_idx = 0;
+    hit     = -1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      counts[e] = m_cnt[r][b][e];
+      if (m_cnt[r][b][e] < low) begin
+        low     = m_cnt[r][b][e];
+        low_idx = e;
+      end
+      if (m_cnt[r][b][e] != 0 && m_row[r][b][e] == row) hit = e;
+    end
+    counts[(hit >= 0) ? hit : low_idx]++;
+    top = 0;
+    for (int e = 0; e < ENTRIES; e++) top = (counts[e] > top) ? counts[e] : top;
+    return top - low;
+  endfunction
+
   // One activation entered into the bank's table
   function automatic void model_update(input int r, input int b, input int row, input bit mitigate,
-                                       input int t_limit, output bit mit_done, output int mit_row,
-                                       output bit period_end);
+                                       input int t_limit, input int gap, output bit mit_done,
+                                       output int mit_row, output bit period_end);
     int hit;
     int min_count;
     int min_idx;
@@ -206,11 +238,18 @@ module crn_tracker_tb;
             max_idx   = e;
           end
         end
-        mit_done             = 1'b1;
-        mit_row              = m_row[r][b][max_idx];
-        m_cnt[r][b][max_idx] = min_count;
-        m_tie[r][b]          = (max_idx + 1) % ENTRIES;
-        m_period[r][b]       = 0;
+        if (max_count < min_count + gap && m_period[r][b] == (1 << TRK_PERIOD_WIDTH) - 1) begin
+          m_deferred_skips++;
+        end
+        m_period[r][b] = 0;
+        if (max_count >= min_count + gap) begin
+          mit_done             = 1'b1;
+          mit_row              = m_row[r][b][max_idx];
+          m_cnt[r][b][max_idx] = min_count;
+          m_tie[r][b]          = (max_idx + 1) % ENTRIES;
+        end else begin
+          m_skips++;
+        end
       end else begin
         if (m_period[r][b] != (1 << TRK_PERIOD_WIDTH) - 1) m_hold_limit[r][b] = t_limit;
         m_period[r][b] = (1 << TRK_PERIOD_WIDTH) - 1;
@@ -262,14 +301,19 @@ module crn_tracker_tb;
   function automatic longint bound_base(input int r);
     real period;
     real radius;
+    real gap;
     real period_eff;
+    real gap_eff;
     period     = real'((m_period_max[r] > int'(cfg_q[r].trk_period)) ?
                           m_period_max[r] : int'(cfg_q[r].trk_period));
     radius     = real'((m_radius_max[r] > int'(cfg_q[r].blast_radius)) ?
                           m_radius_max[r] : int'(cfg_q[r].blast_radius));
+    gap        = real'((m_gap_max[r] > int'(cfg_q[r].trk_gap)) ?
+                          m_gap_max[r] : int'(cfg_q[r].trk_gap));
     period_eff = period + 2.0 * radius;
+    gap_eff    = (gap > period_eff) ? gap : period_eff;
     return longint'($ceil(
-        period_eff * (H15 + 1.0) + (period + 2.0 * radius + 1.0 + 5.0) + period_eff
+        (gap_eff + period_eff * H15) + (period + 2.0 * radius + 1.0 + 5.0) + gap_eff
     ));
   endfunction
 
@@ -335,7 +379,9 @@ module crn_tracker_tb;
       if (dev_snap.exists(pair_key(r, b, victim, row))) begin
         count -= dev_snap[pair_key(r, b, victim, row)];
       end
-      if (test_name == "adversarial" && row == 3000 && count > adv_a_max) adv_a_max = count;
+      if (test_name.substr(0, 10) == "adversarial" && row == 3000 && count > adv_a_max) begin
+        adv_a_max = count;
+      end
       if (count > dev_max_count) begin
         dev_max_count = count;
         dev_max_limit = limit;
@@ -454,7 +500,7 @@ module crn_tracker_tb;
       "ties", "normalize": begin
         row = 500 + 8 * (step % 16);
       end
-      "adversarial": begin
+      "adversarial", "adversarial_gap": begin
         // Per period of TRK_PERIOD: A three times, 14 rows four times and
         // one rotating row five times
         if (adv_order[r][b].size() == 0) begin
@@ -494,7 +540,7 @@ module crn_tracker_tb;
         end
         return -1;
       end
-      "adversarial", "ties", "normalize": begin
+      "adversarial", "adversarial_gap", "ties", "normalize": begin
         for (int k = 0; k < 4; k++) begin
           b = (at + k) % 2;
           if (bank_free(r, b, at)) return b;
@@ -636,10 +682,14 @@ module crn_tracker_tb;
         if (m_victims[r][b].size() == 0) m_hold[r][b] = 1'b0;
       end
 
-      // Period limit of stage 1, largest T and R since the table was emptied
+      // Period limit of stage 1, gap of stage 2, largest T, R and G since
+      // the table was emptied
       foreach (m_flight[r][i]) begin
         if (cycle - m_flight[r][i].entered == 1) m_flight[r][i].t_limit = int'(cfg_q[r].trk_period);
+        if (cycle - m_flight[r][i].entered == 2) m_flight[r][i].gap = int'(cfg_q[r].trk_gap);
       end
+      if (int'(cfg_q[r].trk_gap) > m_gap_max[r]) m_gap_max[r] = int'(cfg_q[r].trk_gap);
+      if (m_gap_max[r] > run_gap_max) run_gap_max = m_gap_max[r];
       if (int'(cfg_q[r].trk_period) > m_period_max[r]) m_period_max[r] = int'(cfg_q[r].trk_period);
       if (int'(cfg_q[r].blast_radius) > m_radius_max[r]) begin
         m_radius_max[r] = int'(cfg_q[r].blast_radius);
@@ -671,7 +721,7 @@ module crn_tracker_tb;
         end
         m_flight[r].push_back('{vrr: 1'b0, bank: lane_bank_prev[lane], row: lane_row_prev[lane],
                               entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
-                              t_limit: 0});
+                              t_limit: 0, gap: 0});
       end else if (m_queue[r].size() != 0) begin
         bit blocked;
         blocked = 1'b0;
@@ -685,7 +735,7 @@ module crn_tracker_tb;
         if (!blocked) begin
           m_flight[r].push_back('{vrr: 1'b1, bank: m_queue[r][0].bank, row: m_queue[r][0].row,
                                 entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
-                                t_limit: 0});
+                                t_limit: 0, gap: 0});
         end
       end
 
@@ -699,7 +749,8 @@ module crn_tracker_tb;
         if (cycle - op.entered != WRITE_DELAY) continue;
         if (op.cancelled) continue;
         if (!op.decided) fail("model: operation written without a decision");
-        model_update(r, op.bank, op.row, op.mitigate, op.t_limit, mit_done, mit_row, period_end);
+        model_update(r, op.bank, op.row, op.mitigate, op.t_limit, op.gap, mit_done, mit_row,
+                     period_end);
         if (mit_done) model_mitigate(r, op.bank, mit_row);
         else if (period_end && m_victims[r][op.bank].size() != 0) begin
           if (!m_hold[r][op.bank]) m_holds++;
@@ -1094,10 +1145,11 @@ module crn_tracker_tb;
     old_radius  = int'(cfg_q[r].blast_radius);
     old_row_max = int'(cfg_q[r].row_max);
     case ($urandom_range(
-        0, 2
+        0, 3
     ))
       0: cfg_q[r].trk_period = TRK_PERIOD_WIDTH'(periods[$urandom_range(0, 4)]);
       1: cfg_q[r].blast_radius = RADIUS_WIDTH'($urandom_range(RADIUS_MIN, RADIUS_MAX));
+      2: cfg_q[r].trk_gap = TRK_GAP_WIDTH'($urandom_range(0, 8));
       default: cfg_q[r].row_max = ROW_WIDTH'(row_maxes[$urandom_range(0, 2)]);
     endcase
     mode_after_change(r, old_radius, old_row_max);
@@ -1123,15 +1175,17 @@ module crn_tracker_tb;
 
   // A commit timed against the model's own operations in flight: at the
   // write of a mitigation (load in its decision cycle), one cycle after it,
-  // in the stage-1 cycle of an activation, or a raised period while a bank
-  // is held
+  // in the stage-1 cycle of an activation, a raised period while a bank is
+  // held, or a gap that turns the decision of a period end, changed in the
+  // cycle the gap is taken or in the cycle after it
   task automatic mode_commit(input int r);
     int kind;
     bit done;
     int old_period;
     int old_radius;
     int old_row_max;
-    kind = $urandom_range(0, 3);
+    int lead;
+    kind = $urandom_range(0, 5);
     done = 1'b0;
     for (int k = 0; k < 3000 && !done; k++) begin
       @(negedge clk);
@@ -1168,12 +1222,28 @@ module crn_tracker_tb;
             cfg_q[r].trk_period = (cfg_q[r].trk_period > 10'd16) ? 10'd16 : 10'd24;
           end
         end
-        default: begin
+        3: begin
           if (mode_held(r)) begin
             done                = 1'b1;
             old_period          = int'(cfg_q[r].trk_period);
             cfg_q[r].trk_period = TRK_PERIOD_WIDTH'(old_period + $urandom_range(100, 300));
             mode_count("period raised while a bank is held");
+          end
+        end
+        default: begin
+          foreach (m_flight[r][i]) begin
+            op_t op;
+            op = m_flight[r][i];
+            if (!done && !op.cancelled && cycle - op.entered == kind - 2
+                && m_period[r][op.bank] + 1 >= op.t_limit
+                && m_victims[r][op.bank].size() == 0) begin
+              done = 1'b1;
+              lead = model_lead(r, op.bank, op.row);
+              cfg_q[r].trk_gap = TRK_GAP_WIDTH'((lead >= int'(cfg_q[r].trk_gap)) ? lead + 1 : lead);
+              mode_count(
+                  (kind == 4) ? "gap turning a period end changed in the cycle it is taken" :
+                                       "gap turning a period end changed in the cycle after it is taken");
+            end
           end
         end
       endcase
@@ -1192,6 +1262,7 @@ module crn_tracker_tb;
       cfg_q[r].trk_period   = 10'd16;
       cfg_q[r].blast_radius = RADIUS_WIDTH'($urandom_range(RADIUS_MIN, RADIUS_MAX));
       cfg_q[r].row_max      = ROW_WIDTH'(95);
+      cfg_q[r].trk_gap      = TRK_GAP_WIDTH'($urandom_range(0, 4));
     end
     act_percent   = 80;
     ready_percent = 20;
@@ -1264,7 +1335,9 @@ module crn_tracker_tb;
             "commit with a pending mitigation",
             "ROW_MAX lowered below a pending victim",
             "radius lowered under a pending mitigation",
-            "radius raised over a pending mitigation"
+            "radius raised over a pending mitigation",
+            "gap turning a period end changed in the cycle it is taken",
+            "gap turning a period end changed in the cycle after it is taken"
         };
         if (m_deferred_raised == 0) fail("no deferred mitigation was made after a raised period");
       end
@@ -1314,7 +1387,9 @@ module crn_tracker_tb;
         tvrr = ($urandom_range(0, 1) != 0) ? 2 : int'(TVRR_RESET);
         for (int r = 0; r < NUM_RANKS; r++) begin
           int periods[4] = '{16, 32, 64, 100};
+          int gaps[6] = '{0, 1, 2, 4, 8, 100};
           cfg_q[r].trk_period   = TRK_PERIOD_WIDTH'(periods[$urandom_range(0, 3)]);
+          cfg_q[r].trk_gap      = TRK_GAP_WIDTH'(gaps[$urandom_range(0, 5)]);
           cfg_q[r].blast_radius = RADIUS_WIDTH'($urandom_range(RADIUS_MIN, RADIUS_MAX));
           cfg_q[r].row_max      = ($urandom_range(0, 1) == 0) ? ROW_MAX_RESET : ROW_WIDTH'(95);
         end
@@ -1324,14 +1399,24 @@ module crn_tracker_tb;
         ready_percent = 50;
       end
       "ties": begin
+        // Rows in turn lead the minimum by one at most, so only a zero gap
+        // mitigates every period and turns the tie pointer
         act_percent   = 100;
         ready_percent = 70;
         for (int r = 0; r < NUM_RANKS; r++) begin
           cfg_q[r].trk_period   = 10'd16;
           cfg_q[r].blast_radius = 3'd1;
+          cfg_q[r].trk_gap      = 8'd0;
         end
       end
       "adversarial": begin
+        // The pattern of the tracker design note mitigates every period
+        // only without a gap
+        act_percent   = 100;
+        ready_percent = 70;
+        for (int r = 0; r < NUM_RANKS; r++) cfg_q[r].trk_gap = 8'd0;
+      end
+      "adversarial_gap": begin
         act_percent   = 100;
         ready_percent = 70;
       end
@@ -1389,7 +1474,10 @@ module crn_tracker_tb;
     m_spread_max      = 0;
     m_deferred_raised = 0;
     run_t_eff_max     = 0;
+    run_gap_max       = 0;
     m_mitigations     = 0;
+    m_skips           = 0;
+    m_deferred_skips  = 0;
     m_holds           = 0;
     m_cancels         = 0;
     m_normalized      = 0;
@@ -1402,6 +1490,10 @@ module crn_tracker_tb;
     draining          = 1'b0;
     force_next_act    = 1'b0;
     configure();
+    // A fixed gap for every rank, for measurements against TRK_GAP
+    if ($value$plusargs("GAP=%d", gap_override)) begin
+      for (int r = 0; r < NUM_RANKS; r++) cfg_q[r].trk_gap = TRK_GAP_WIDTH'(gap_override);
+    end
     for (int r = 0; r < NUM_RANKS; r++) begin
       src_masked[r] = 1'b0;
       for (int b = 0; b < BANKS; b++) begin
@@ -1490,11 +1582,12 @@ module crn_tracker_tb;
     $display(
         "tracker tb: test %s seed %0d cycles %0d lane ACTs %0d VRRs %0d (urgent %0d) VRR updates %0d cancelled %0d",
         test_name, seed, cycle, lane_acts, vrr_issued, urgent_issued, m_vrr_ops, m_cancels);
-    $display("tracker tb: mitigations %0d holds %0d model spread max %0d (limit %0d)",
-             m_mitigations, m_holds, m_spread_max, spread_limit());
+    $display(
+        "tracker tb: mitigations %0d skipped periods %0d (%0d deferred) holds %0d model spread max %0d (limit %0d)",
+        m_mitigations, m_skips, m_deferred_skips, m_holds, m_spread_max, spread_limit());
     $display("tracker tb: device max count %0d at bound %0d, worst count/bound %0.3f",
              dev_max_count, dev_max_limit, dev_worst_ratio);
-    if (test_name == "adversarial") begin
+    if (test_name.substr(0, 10) == "adversarial") begin
       $display("tracker tb: row A mitigated %0d times, most activations since a victim refresh %0d",
                adv_a_mitigations, adv_a_max);
     end
@@ -1511,16 +1604,20 @@ module crn_tracker_tb;
     $finish;
   end
 
-  // Spread bound of the derivation: T_eff * (H15 + 1), with T_eff = T + 2R
+  // Spread bound of the derivation: G_eff + T_eff * H15, with T_eff = T + 2R
+  // and G_eff the larger of G and T_eff
   function automatic int spread_limit();
     int limit;
     limit = 0;
     for (int r = 0; r < NUM_RANKS; r++) begin
       int t_eff;
+      int g_eff;
       int l;
       t_eff = int'(cfg_q[r].trk_period) + 2 * int'(cfg_q[r].blast_radius);
       t_eff = (run_t_eff_max > t_eff) ? run_t_eff_max : t_eff;
-      l     = int'($floor(real'(t_eff) * (H15 + 1.0)));
+      g_eff = (int'(cfg_q[r].trk_gap) > run_gap_max) ? int'(cfg_q[r].trk_gap) : run_gap_max;
+      g_eff = (g_eff > t_eff) ? g_eff : t_eff;
+      l     = int'($floor(real'(g_eff) + real'(t_eff) * H15));
       limit = (l > limit) ? l : limit;
     end
     return limit;

@@ -19,6 +19,9 @@ module crn_trk_pipe_tb;
   localparam int AFTER_CYCLES = 40000;
   localparam int HOT_BANK_A   = 0;
   localparam int HOT_BANK_B   = 9;
+  localparam int GAP_CYCLES   = 200000;
+  localparam int GAP_AHEAD    = 4;
+  localparam int FAVOURITES   = 2;
   // verilog_format: on
 
   string                                              test_name;
@@ -35,6 +38,7 @@ module crn_trk_pipe_tb;
   logic                                               rst_n;
   logic                                               trk_en;
   logic        [TRK_PERIOD_WIDTH-1:0]                 trk_period;
+  logic        [   TRK_GAP_WIDTH-1:0]                 trk_gap;
   logic        [       ACT_LANES-1:0]                 lane_valid;
   logic        [       ACT_LANES-1:0][RANK_WIDTH-1:0] lane_rank;
   logic        [       ACT_LANES-1:0][BANK_WIDTH-1:0] lane_bank;
@@ -54,6 +58,7 @@ module crn_trk_pipe_tb;
       .rst_n     (rst_n),
       .trk_en    (trk_en),
       .trk_period(trk_period),
+      .trk_gap   (trk_gap),
       .lane_valid(lane_valid),
       .lane_rank (lane_rank),
       .lane_bank (lane_bank),
@@ -94,6 +99,8 @@ module crn_trk_pipe_tb;
   int m_mit_after   [BANKS];
   int m_emptied     [BANKS];
   int m_mitigations;
+  int m_skips;
+  int m_gap_edges;
   int m_spread_max;
 
   function automatic void model_clear();
@@ -109,11 +116,16 @@ module crn_trk_pipe_tb;
       m_emptied[b]    = 0;
     end
     m_mitigations = 0;
+    m_skips       = 0;
+    m_gap_edges   = 0;
     m_spread_max  = 0;
   endfunction
 
-  // One activation, returns whether it mitigates and which row
+  // One activation, returns whether it mitigates and which row. gap is the
+  // TRK_GAP of the decision, gap_before and gap_after those of the cycles
+  // next to it, to count decisions that a cycle off would change.
   function automatic void model_update(input int b, input int row, input int t_limit,
+                                       input int gap, input int gap_before, input int gap_after,
                                        output bit mit_done, output int mit_row_out);
     int hit;
     int low;
@@ -159,13 +171,21 @@ module crn_trk_pipe_tb;
           top_idx = e;
         end
       end
-      mit_done          = 1'b1;
-      mit_row_out       = m_row[b][top_idx];
-      m_cnt[b][top_idx] = low;
-      m_tie[b]          = (top_idx + 1) % ENTRIES;
-      m_period[b]       = 0;
-      m_mitigations++;
-      if (m_normalized[b] != 0) m_mit_after[b]++;
+      if ((top >= low + gap_before) != (top >= low + gap)
+          || (top >= low + gap_after) != (top >= low + gap)) begin
+        m_gap_edges++;
+      end
+      m_period[b] = 0;
+      if (top >= low + gap) begin
+        mit_done          = 1'b1;
+        mit_row_out       = m_row[b][top_idx];
+        m_cnt[b][top_idx] = low;
+        m_tie[b]          = (top_idx + 1) % ENTRIES;
+        m_mitigations++;
+        if (m_normalized[b] != 0) m_mit_after[b]++;
+      end else begin
+        m_skips++;
+      end
     end
 
     // Normalization
@@ -242,6 +262,9 @@ module crn_trk_pipe_tb;
   int last_act        [BANKS];
   int hot_step        [BANKS];
   bit traffic_on;
+  bit skewed;
+  int gap_plan        [GAP_AHEAD];
+  bit gap_changes;
   int lane_acts;
   int other_rank_acts;
   int decoys;
@@ -252,9 +275,24 @@ module crn_trk_pipe_tb;
       decoys++;
       return 2000 + b * 100 + int'($urandom_range(0, DECOY_ROWS - 1));
     end
+    // A few favourite rows pull ahead of the table minimum
+    if (skewed && $urandom_range(0, 2) == 0) begin
+      return 1000 + b * 100 + 1 + int'($urandom_range(0, FAVOURITES - 1)) * 3;
+    end
     row         = 1000 + b * 100 + (hot_step[b] % HOT_ROWS) * 3;
     hot_step[b] = hot_step[b] + 1;
     return row;
+  endfunction
+
+  // TRK_GAP is planned GAP_AHEAD cycles ahead, so that the model knows the
+  // value of the decision cycle, two cycles after the activation is entered
+  function automatic int next_gap(input int current);
+    if (!gap_changes || $urandom_range(0, 39) != 0) return current;
+    case ($urandom_range(0, 9))
+      0:       return 0;
+      1:       return 255;
+      default: return int'($urandom_range(1, 6));
+    endcase
   endfunction
 
   task automatic drive_cycle();
@@ -272,6 +310,7 @@ module crn_trk_pipe_tb;
     act        = 1'b0;
     bank       = 0;
     row        = 0;
+    trk_gap    = TRK_GAP_WIDTH'(gap_plan[0]);
 
     if (traffic_on) begin
       if (cycle % TRK_ACT_SPACING == 0) begin
@@ -297,10 +336,14 @@ module crn_trk_pipe_tb;
       lane_bank[lane] = BANK_WIDTH'(bank);
       lane_row[lane] = ROW_WIDTH'(row);
       lane_acts++;
-      model_update(bank, row, int'(trk_period), mit_done, mit_row_model);
+      model_update(bank, row, int'(trk_period), gap_plan[2], gap_plan[1], gap_plan[3], mit_done,
+                   mit_row_model);
       if (mit_done)
         expect_q.push_back('{due: cycle + WRITE_DELAY, bank: bank, row: mit_row_model});
     end
+
+    for (int k = 0; k < GAP_AHEAD - 1; k++) gap_plan[k] = gap_plan[k+1];
+    gap_plan[GAP_AHEAD-1] = next_gap(gap_plan[GAP_AHEAD-1]);
 
     // Another rank's ACT on the other lane is not this table's
     if (traffic_on && $urandom_range(0, 3) == 0) begin
@@ -351,16 +394,24 @@ module crn_trk_pipe_tb;
     decoys          = 0;
     mit_seen        = 0;
     traffic_on      = 1'b0;
+    skewed          = 1'b0;
+    gap_changes     = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
       last_act[b] = -TRK_ACT_SPACING;
       hot_step[b] = 0;
     end
     model_clear();
-    if (test_name != "normalize") fail($sformatf("unknown test %s", test_name));
+    if (test_name != "normalize" && test_name != "gap") fail($sformatf("unknown test %s", test_name));
+
+    // The normalize test keeps TRK_GAP at 0, a mitigation every period
+    for (int k = 0; k < GAP_AHEAD; k++) begin
+      gap_plan[k] = (test_name == "gap") ? int'(TRK_GAP_RESET) : 0;
+    end
 
     rst_n      = 1'b0;
     trk_en     = 1'b1;
     trk_period = TRK_PERIOD_WIDTH'(LONG_PERIOD);
+    trk_gap    = TRK_GAP_WIDTH'(gap_plan[0]);
     pending    = '0;
     lane_valid = '0;
     lane_rank  = '0;
@@ -370,6 +421,18 @@ module crn_trk_pipe_tb;
     @(negedge clk);
     rst_n = 1'b1;
 
+    if (test_name == "gap") run_gap();
+    else run_normalize();
+
+    if (failed) $display("TEST %s FAILED: %s", test_name, fail_reason);
+    else $display("TEST %s PASSED", test_name);
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // normalize
+  // ---------------------------------------------------------------------------
+  task automatic run_normalize();
     // Long periods until both hot tables are normalized
     traffic_on = 1'b1;
     while (!hot_normalized() && !failed) step(1);
@@ -405,9 +468,33 @@ module crn_trk_pipe_tb;
     if (m_mit_after[HOT_BANK_A] == 0 || m_mit_after[HOT_BANK_B] == 0) begin
       fail("no mitigation after normalization");
     end
-    if (failed) $display("TEST %s FAILED: %s", test_name, fail_reason);
-    else $display("TEST %s PASSED", test_name);
-    $finish;
-  end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // gap
+  // ---------------------------------------------------------------------------
+  // Short periods, a few rows pulling ahead, and TRK_GAP changed at random
+  // cycles, also between an activation's entry and its decision.
+  task automatic run_gap();
+    trk_period  = TRK_PERIOD_WIDTH'(SHORT_PERIOD);
+    skewed      = 1'b1;
+    gap_changes = 1'b1;
+    traffic_on  = 1'b1;
+    step(GAP_CYCLES);
+
+    // Drain
+    traffic_on = 1'b0;
+    step(TRK_ACT_SPACING);
+    if (expect_q.size() != 0) fail("expected mitigations not made");
+
+    $display("pipe tb: test %s seed %0d cycles %0d lane ACTs %0d other-rank ACTs %0d decoys %0d",
+             test_name, seed, cycle, lane_acts, other_rank_acts, decoys);
+    $display(
+        "pipe tb: model %0d period ends, %0d mitigated (seen %0d), %0d skipped, %0d decided differently by the gap of the cycle before or after",
+        m_mitigations + m_skips, m_mitigations, mit_seen, m_skips, m_gap_edges);
+    if (m_mitigations < 100) fail($sformatf("only %0d mitigations", m_mitigations));
+    if (m_skips < 100) fail($sformatf("only %0d skipped periods", m_skips));
+    if (m_gap_edges < 10) fail($sformatf("only %0d decisions at a gap change", m_gap_edges));
+  endtask
 
 endmodule
