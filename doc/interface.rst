@@ -585,7 +585,7 @@ RAA_DEC         9:0      REF_DEC         64            decrement of REFab and RE
 RAA_DEC         25:16    RFM_DEC         64            decrement of RFMab and RFMsb
 TRK_CFG         9:0      TRK_PERIOD      64            activations per period, >= 16
 TRK_CFG         18:16    BLAST_RADIUS    2             victim rows each side, 1 to 4
-TRK_CFG         31:24    TRK_GAP         4             lead needed to mitigate, 0 to 255 (section 11.2)
+TRK_CFG         31:24    TRK_GAP         2             lead needed to mitigate, 0 to 255 (section 11.2)
 ROW_MAX         17:0     ROW_MAX         0x3FFFF       highest row address, >= 1
 ERR_CAPTURE_e   17:0     ROW             0             row of the offending ACT
 ERR_CAPTURE_e   22:18    BANK            0             bank of the offending ACT
@@ -721,11 +721,12 @@ entry is empty). An activation of row *x* entered into the table (section
 4. If every count is 32,768 or more, 32,768 is subtracted from every count.
 
 The gap is measured from *m*, the count that a mitigation gives the selected
-entry, so a bank is mitigated only if the mitigation lowers the selected
-count by at least *G*. *G* = 0 mitigates at the end of every period. Steps 2
-and 4 apply together when they meet in one update, and the test of step 2
-uses the counts before step 4. A period that a commit has shortened below the
-current value ends at the next activation.
+entry, so a bank is mitigated only if the mitigation lowers the selected count
+by at least *G*. *G* = 0 mitigates at the end of every period, and so does *G*
+= 1, because the updated entry alone reaches *m* + 1. Steps 2 and 4 apply
+together when they meet in one update, and the test of step 2 uses the counts
+before step 4. A period that a commit has shortened below the current value
+ends at the next activation.
 
 11.3 Activations entered
 ------------------------
@@ -823,7 +824,7 @@ the number of activations of the bank since the later of the table's last
 reset and the last normal refresh of *v*. The last term is the growth of the
 table minimum. It is not bounded by the table and is removed only by the
 normal refresh of the victim. A gap up to *T*\ :sub:`e` leaves *B* as it is
-without the gap. At the reset values (*T* = 64, *R* = 2, *G* = 4, so *G*\
+without the gap. At the reset values (*T* = 64, *R* = 2, *G* = 2, so *G*\
 :sub:`e` = *T*\ :sub:`e` = 68) *B* = 436 + *N* / 16. The derivation is in
 the tracker design note. A device model checks every row pair against *B*, rounded up, with *N*
 counted by the model for the bank over the test's run. Over a full 64 ms

@@ -204,6 +204,9 @@ c_victim_clip_row0                mitigation of a row below the blast radius    
 c_victim_clip_row_max             mitigation of a row within the blast radius of ROW_MAX              hot_rows
 c_trk_normalize                   every count of a table at 32,768 or more                            pipe unit normalize
 c_trk_tie_rotation                tie at the top resolved by the pointer past the lowest entry        hot_rows
+c_trk_gap_skip                    period end skipped, the top count below *m* + TRK_GAP               pipe unit gap
+c_trk_gap_exact                   mitigation with the top count at exactly *m* + TRK_GAP, gap not 0   pipe unit gap
+c_trk_gap_deferred_skip           deferred period end, after a hold, skipped by the gap               tracker unit hold
 c_vrr_queue_full                  VRR queue at three, candidates withheld                             vrr_overhead
 c_vrr_cancel                      VRR update cancelled by a lane ACT to its bank                      tracker unit random
 c_vrr_retry                       cancelled VRR update entered again                                  tracker unit random

@@ -197,7 +197,7 @@ interface specification:
 
 with *N* the activations of the bank since the later of the table's last
 reset and the victim's last normal refresh. The terms at the reset values
-(*T* = 64, *R* = 2, *G* = 4, *T*\ :sub:`e` = *G*\ :sub:`e` = 68) are listed
+(*T* = 64, *R* = 2, *G* = 2, *T*\ :sub:`e` = *G*\ :sub:`e` = 68) are listed
 below. Every gap up to 18, the smallest *T*\ :sub:`e`, leaves *B* unchanged
 at every legal *T* and *R*.
 
@@ -218,11 +218,13 @@ The growth term cannot be dropped. Take *T* = 64 and 16 rows with equal
 counts. In every period row *A* gets three ACTs, 14 rows get four and one row,
 chosen in turn, gets five. The row with five is mitigated each period, and
 *A*, always lowest, is never selected, while its count rises with the minimum.
-The ``adversarial`` unit test runs this pattern. With VRR activations entered
-into the table the pattern is disturbed but not defeated: in a 200,000-cycle
-run (seed 3) *A* was mitigated once and gained 867 activations since a victim
-refresh, twice the 436 of the first three terms and below the full bound of
-1,667.
+The ``adversarial`` unit test runs this pattern with TRK_GAP 0. With VRR
+activations entered into the table the pattern is disturbed but not
+defeated: in a 200,000-cycle run (seed 3) *A* was mitigated once and gained
+867 activations since a victim refresh, twice the 436 of the first three
+terms and below the full bound of 1,667. At the reset gap of 2
+(``adversarial_gap``, same run length and seed) 2 of 2,456 period ends were
+skipped, *A* was never mitigated and gained 868, against a bound of 1,669.
 
 The tracker keeps the rule of the architecture. Two changes within the same
 table were considered and not taken. Mitigating entries in turn, besides the
@@ -243,10 +245,29 @@ Under uniform random traffic over many rows nearly every activation misses,
 so every count stays at *m* or *m* + 1 and the top entry leads *m* by one.
 Without the gap each bank would still be mitigated every period, and the VRR
 bank-busy time would grow with the ACT rate alone, at about 1.53 times the
-ACTs per bank per cycle at the reset values. A gap of 2 or more needs a hit
-in the table, which random traffic over 2\ :sup:`18` rows makes about once in 16,000 activations. The reset value 4 leaves room for
-traffic over fewer rows and, being below the smallest *T*\ :sub:`e` of 18,
-leaves *B* unchanged.
+ACTs per bank per cycle at the reset values. The updated entry alone reaches
+*m* + 1, so *G* = 1 mitigates exactly as *G* = 0. *G* = 2 needs a hit in the
+table, which random traffic over 2\ :sup:`18` rows makes about once in 16,000
+activations, and is the reset value. Every larger gap skips more periods in
+which a row does lead. The table below gives the period ends of the tracker
+unit bench's tests, mitigated and skipped, at four gaps set with its
+``+GAP=`` option (seed 1, 20,000 cycles each).
+
+===========  ===========  ===========  ===========  =============
+Test         *G* = 0      *G* = 2      *G* = 4      *G* = 8
+===========  ===========  ===========  ===========  =============
+random       952 / 0      906 / 96     393 / 493    78 / 730
+hold         303 / 0      274 / 65     233 / 510    140 / 1,809
+adversarial  241 / 0      241 / 0      213 / 30     139 / 109
+decoy        394 / 0      0 / 386      0 / 386      0 / 386
+===========  ===========  ===========  ===========  =============
+
+The decoy test sends 16 rows in turn and a new decoy row with every other
+activation. Its tables stay within one count of *m*, as under uniform
+traffic, so every gap of 2 or more skips every period. The table cannot tell
+that pattern from uniform traffic, and its aggressors are then covered only
+by the bound of section 4.5, in which the growth term *N* / 16 dominates. A
+gap up to 18, the smallest *T*\ :sub:`e`, leaves *B* unchanged.
 
 The gap is measured from *m*, the lowest count before step 1, not from the
 lowest count after it. *m* is the count that the mitigation gives the
@@ -304,8 +325,9 @@ minimum, so the activations of that row between two refreshes of its victim
 could approach twice the bound. The conservative start of a re-enabled rank
 puts every RAA count at RAA_MMT and sends RFM first, and RFM relies on the
 device's own mitigation, which is what this build does not trust. The
-conservative start holds a pending VRR back through ``vrr_ok`` until the first
-decrement of its bank, which is the order the accounting needs anyway.
+conservative start holds a pending VRR back through ``vrr_ok`` until the count
+of its bank is at most RAA_MMT - 4 (section 5.4 of the interface
+specification), which is the order the accounting needs anyway.
 
 5.2 TRK_EN
 ----------
@@ -358,43 +380,49 @@ predicts every VRR row, its order per bank, its class and every ``hold_next``
 bit in every cycle, including the cycle-exact entry, cancellation and retry of
 VRR activations. A scheduler model takes candidates, withholds them at random
 and keeps the urgent bound, and a device model checks the bound of section
-4.5. The table model also checks that its spread stays within *T*\ :sub:`e`
-(*H*\ :sub:`15` + 1). The tests are listed below.
+4.5. The table model also checks that its spread stays within *G*\ :sub:`e` +
+*T*\ :sub:`e` *H*\ :sub:`15` (section 4.3). The tests are listed below. They run
+at the reset TRK_GAP unless the table says otherwise, and the option
+``+GAP=`` sets one gap for every rank.
 
-=============  ===============================================================
-Test           Traffic
-=============  ===============================================================
-spacing        two banks per rank hammered at the spacing limit, TVRR of 2
-               cycles so that VRR activations are cancelled and retried
-random         random rows, ranks and banks, random period, radius and
-               ROW_MAX, rows at 0 and ROW_MAX
-decoy          16 aggressors per bank mixed with unique decoy rows
-ties           16 rows in turn, so that counts tie and the tie pointer rotates
-adversarial    the pattern of section 4.6
-hold           a scheduler that withholds class-1 VRRs, period 16, radius 4
-reset          reset in mid-traffic, an ACT in the first cycle after it
-trk_off        TRK_EN cleared and set again on one rank, another rank in
-               self-refresh for a while
-vrr_ok         ``vrr_ok`` dropped for random banks and times
-mode_sr        random ranks through SETTLING and SELF_REFRESH, entered in the
-               cycle after a VRR handshake, in the first cycle a VRR is shown
-               or with work pending, and aborted entries
-mode_disable   random ranks disabled and re-enabled, with the configuration
-               changed while DISABLED and ``vrr_ok`` low after the start
-mode_trk_en    TRK_EN cleared at a load with a held bank, with a VRR loaded in
-               the load cycle or with queued VRRs, and set again
-mode_commit    TRK_PERIOD, BLAST_RADIUS and ROW_MAX changed in the decision
-               or write cycle of a mitigation, in stage 1 of an activation,
-               and the period raised while a bank is held
-=============  ===============================================================
+===============  ===============================================================
+Test             Traffic
+===============  ===============================================================
+spacing          two banks per rank hammered at the spacing limit, TVRR of 2
+                 cycles so that VRR activations are cancelled and retried
+random           random rows, ranks and banks, random period, radius, gap and
+                 ROW_MAX, rows at 0 and ROW_MAX
+decoy            16 aggressors per bank mixed with unique decoy rows
+ties             16 rows in turn, so that counts tie and the tie pointer
+                 rotates, TRK_GAP 0
+adversarial      the pattern of section 4.6, TRK_GAP 0
+adversarial_gap  the same pattern at the reset TRK_GAP
+hold             a scheduler that withholds class-1 VRRs, period 16, radius 4
+reset            reset in mid-traffic, an ACT in the first cycle after it
+trk_off          TRK_EN cleared and set again on one rank, another rank in
+                 self-refresh for a while
+vrr_ok           ``vrr_ok`` dropped for random banks and times
+mode_sr          random ranks through SETTLING and SELF_REFRESH, entered in the
+                 cycle after a VRR handshake, in the first cycle a VRR is shown
+                 or with work pending, and aborted entries
+mode_disable     random ranks disabled and re-enabled, with the configuration
+                 changed while DISABLED and ``vrr_ok`` low after the start
+mode_trk_en      TRK_EN cleared at a load with a held bank, with a VRR loaded in
+                 the load cycle or with queued VRRs, and set again
+mode_commit      TRK_PERIOD, BLAST_RADIUS, TRK_GAP and ROW_MAX changed in the
+                 decision or write cycle of a mitigation, in stage 1 of an
+                 activation, and the period raised while a bank is held.
+                 TRK_GAP loaded in the cycle a period end takes it and in the
+                 cycle after, with a value that turns the decision
+===============  ===============================================================
 
 The four ``mode_`` tests drive the port as the arbiter does: a waiting VRR
 stays valid and turns urgent when its rank starts SETTLING, and TRK_EN
 changes only at a cycle that meets the load condition. Each test counts the
 cases it was written for and fails if one of them never occurred. Their
-device model takes the bound with the largest *T* and *R* since the table
-was emptied, counts a pair added by a raised *R* or ROW_MAX from the change,
-and does not check a rank while its TRK_EN is 0.
+device model takes the bound with the largest *T*, *R* and *G* since the
+table was emptied, counts a pair added by a raised *R* or ROW_MAX from the
+change, and does not check a rank while its TRK_EN is 0.
 
 Normalization (step 4 of section 11.2) needs about 16 x 2\ :sup:`15`
 updates of one bank, which the full tracker bench makes too slowly for the
@@ -404,12 +432,17 @@ modules bound to it. Two banks take a lane ACT every TRK_ACT_SPACING cycles,
 mostly in turn over 16 rows with one decoy in 32, while other banks and other
 ranks' ACTs fill the free cycles on both lanes. Its own table model, written
 from section 11.2, predicts the bank, row and write cycle of every mitigation.
-The normalize test runs with *T* = 1,000 until the model has normalized both
-banks, then with *T* = 16 for 40,000 cycles, and fails if a bank was not
-normalized or made no mitigation afterwards. The update that normalizes
-empties every entry that was at exactly 32,768, so the entries that rows take
-afterwards, and through the tie pointer the rows mitigated, can differ from those
-of a table that was not normalized. ``pending`` stays low and no VRR is
+The normalize test runs with TRK_GAP 0 and *T* = 1,000 until the model has
+normalized both banks, then with *T* = 16 for 40,000 cycles, and fails if a
+bank was not normalized or made no mitigation afterwards. The update that
+normalizes empties every entry that was at exactly 32,768, so the entries
+that rows take afterwards, and through the tie pointer the rows mitigated,
+can differ from those of a table that was not normalized. The gap test runs
+200,000 cycles at *T* = 16 with two rows of each hot bank taking a third of
+its ACTs, and sets TRK_GAP at random cycles to 0, to 255 or to a value from 1
+to 6. Its model takes each decision with the TRK_GAP of the cycle two after
+entry, and the test fails unless at least 100 periods were mitigated, 100
+skipped and 10 decided differently by the gap of the cycle before or after. ``pending`` stays low and no VRR is
 issued, so holds and VRR updates are left to the tracker bench.
 
 The assertions are in ``dv/sva/crn_hot_row_tracker_sva.sv`` (lane rules, the
