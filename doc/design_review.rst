@@ -111,7 +111,8 @@ L2    A bank is held with its mitigation deferred, and a commit      medium    A
 L3    A commit clears TRK_EN in cycle L. The arbiter's second stage  medium    The second stage drops a stored VRR pick of a rank whose TRK_EN    trk_en_off, arbiter SVA
       loads a VRR picked from the candidate of cycle L in L + 1,               fell in this cycle (section 11.8, case 6).
       after the tracker has dropped it.
-L4    Per-bank mode, the engine alone is reset in mid-round. It      high      None yet. Proposed: the first refresh after the conservative       tracker reset_traffic 2 and
-      starts an empty round while the DRAM's round still holds the             start in per-bank mode is a REFab, which completes the DRAM's      cov_rfm_rates 1, both known issues
-      sets refreshed before the reset, and repeats one of them.                round. Open.
+L4    Per-bank mode, the engine alone is reset in mid-round. It      high      The first refresh after every conservative start is a REFab in     pb_engine_reset, tracker reset_traffic
+      starts an empty round while the DRAM's round still holds the             either mode, class 3 and draining all 32 banks, and no REFsb of    2, cov_rfm_rates 1, sequencer proof
+      sets refreshed before the reset, and repeats one of them.                the rank is presented before its handshake. It ends whatever       and unit bench, sequencer SVA
+                                                                               round the DRAM holds (sections 6.7 and 7.2).
 ====  =============================================================  ========  =================================================================  ===========================================
