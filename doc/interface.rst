@@ -173,7 +173,10 @@ In every cycle in which ``req_valid`` is high:
 * The rank is in the ACTIVE or SETTLING state (section 7).
 * For a rank in per-bank refresh mode, a REFsb or RFMsb is never presented
   while another set of the same rank is inside a REFsb, REFab, RFMsb or RFMab
-  window, and an RFMab is never presented.
+  window, and an RFMab is never presented. A REFab is presented in per-bank
+  mode only as the start refresh of a conservative start (section 7.2).
+* From a conservative start of a rank until its start refresh is handshaken,
+  no REFsb of the rank is presented.
 * Within one rank at most one refresh command is outstanding: a refresh
   candidate is not presented again before its issue has been accounted.
 
@@ -225,9 +228,13 @@ new value. In the first such cycle the mask still follows the old value.
 When a rank is forced (section 6.3), the banks of its forced refresh are
 blocked from the cycle after the refresh becomes forced until the window of
 its handshake takes over. In all-bank mode these are all 32 banks of the rank,
-in per-bank mode the 8 banks of the chosen set. A rank therefore has at most
-one set draining and at most one other set in a window in per-bank mode, and
-at least 16 of its banks stay usable whatever the refresh state.
+in per-bank mode the 8 banks of the chosen set. The start refresh of a
+conservative start (section 7.2) is a REFab in either mode and drains all 32
+banks. Outside that start a rank in per-bank mode has at most one set draining
+and at most one other set in a window, so at least 16 of its banks stay usable
+whatever the refresh state. From a conservative start until the window of the
+start refresh ends, every bank of the rank can be blocked, as it was in
+OPENING.
 
 5. ACT monitor and activation accounting
 ========================================
@@ -250,7 +257,8 @@ own, so one ACT can raise several errors (section 9). For two ACTs to one rank
 in one cycle the error is charged to lane 1. For two ACTs to one bank in one
 cycle the spacing error is charged to lane 1 as well. ``pending_banks`` and the
 lanes are sampled every cycle; ``pending_banks`` is registered on entry and
-only steers preferences.
+only steers the pull-in, the per-bank set choice and the per-bank
+postponement (sections 6.3 and 6.4).
 
 5.2 RAA counters
 ----------------
@@ -281,6 +289,17 @@ it covers, so it clears several requests at once. The candidate is class 1 if
 no covered bank is at or above RAA_MMT and class 2 otherwise. A set with a bank
 at the ceiling is chosen before a set without one.
 
+In the tracker build a bank also needs RFM while its count is at or above the
+lower of the RAA_MMT of the active set and the RAA_MMT of the shadow set, less
+3, and always if that value is below 3. This is the count from which
+``vrr_ok`` is low with no VRR of the bank in flight (section 5.4), so a held
+bank whose VRR waits for ``vrr_ok`` always has an RFM request. The candidate
+of cycle *t* compares the counts of cycle *t* with RAA_IMT of cycle *t* - 1 in
+the base build, and with the lower of RAA_IMT and this value, both of cycle
+*t* - 2, in the tracker build. A count falls only by a
+decrement, so with RFM_DEC = 0 such a bank waits for a refresh, and with
+REF_DEC = 0 as well it stays at its count and blocked.
+
 Nothing raises a count that is at or above both the RAA_MMT in force in this
 cycle and the one in force in the previous cycle, except an ACT that breaks the
 lane rules. The previous cycle
@@ -292,23 +311,43 @@ checks.
 -----------------------------------
 
 While a VRR to a bank is in the output register, one count of that bank is
-reserved: the bank is blocked if count + 1 is at or above RAA_MMT. A VRR
-candidate is eligible only while count, plus VRRs handshaken but not yet
-counted, plus the reservation, plus one, is below both the RAA_MMT of the
-rank's active set and the RAA_MMT of the shadow set. The extra one leaves
-room for a legal ACT in the cycle between the eligibility check and the
-reservation reaching the mask, which TRK_ACT_SPACING limits to one ACT. The
-reservation is released when the VRR is counted or replaced. So a waiting VRR
-can never push a count past the ceiling.
+reserved: the bank is blocked if count + 1 is at or above RAA_MMT. The
+reservation is released when the VRR is counted or replaced.
 
-The shadow value is needed because a commit can load in the cycle of the
-eligibility check or in the next one, before the VRR reaches the output
-register. Such a load installs the shadow set of the check's cycle, because a
-register write completes at most every other cycle and a shadow write is
-refused while a commit is pending. Once the VRR is in the output register the
-rank cannot load again until the VRR has been counted (section 8.1), so the
-RAA_MMT in force when the VRR is counted is never below the one that made it
-eligible.
+``vrr_ok`` of a bank is a register. It is high in cycle *t* + 1 if and only
+if, in cycle *t*, the rank is neither DISABLED nor OPENING and
+
+    count + *P* + 3 < min(RAA_MMT of the active set, RAA_MMT of the shadow set)
+
+where *P* is the number of VRRs to the bank handshaken in cycle *t* - 1 (not
+yet counted) plus the reservation. A VRR candidate of the bank is eligible only
+while ``vrr_ok`` is high. In addition, no VRR candidate of any rank is shown
+in a cycle whose shadow RAA_MMT differs from the one of the previous cycle.
+
+The check is made one cycle before the candidate is shown, so it covers what
+that cycle can add to count + *P*: one legal ACT (TRK_ACT_SPACING) and one VRR
+to the bank loaded into the output register. A VRR handshaken in cycle *t* was
+already counted as the reservation. In the cycle in which the candidate is
+shown, count + *P* + 1 is therefore below both RAA_MMTs of that cycle (the
+active one can only change to the shadow one of the check, and the shadow one
+is unchanged, as given below). The VRR reaches the output register two cycles
+later and the mask one cycle after that. The remaining one leaves room for a
+legal ACT before that, which TRK_ACT_SPACING limits to one ACT over the four
+cycles from the check to the cycle before the reservation reaches the mask. So a waiting VRR can never push a count past the
+ceiling.
+
+The shadow value is needed because a commit can load in the cycle in which the
+candidate is shown or in the next one, before the VRR reaches the output
+register. Such a load installs the shadow set of the cycle in which the
+candidate is shown, because a register write completes at most every other
+cycle and a shadow write is refused while a commit is pending. That shadow set
+is the one of the check, because no candidate is shown in a cycle whose shadow
+RAA_MMT has just changed. Without that rule a shadow write completing in cycle
+*t* and a commit write completing two cycles later, which loads in its own
+cycle, would install a lower RAA_MMT than the check used. Once the VRR is in
+the output register the rank cannot load again until the VRR has been counted
+(section 8.1), so the RAA_MMT in force when the VRR is counted is never below
+the one that made it eligible.
 
 6. Refresh credit and deadline classes
 ======================================
@@ -365,13 +404,26 @@ all-bank (AB) and per-bank (PB) conditions.
 Class  Name         Condition                                                                req_urgent
 =====  ===========  =======================================================================  ============
 3      forced       ``owed`` >= FORCE_LEVEL, or any age >= FORCE_LEVEL + 4, or SETTLING      1
-                    with work left (section 7.3)
-1      due          AB: ``owed`` >= 4. PB: ``owed`` >= 1                                      0
+                    with work left (section 7.3), or the start refresh of a conservative
+                    start not yet handshaken (section 7.2)
+1      due          AB: ``owed`` >= 4. PB: ``owed`` >= DUE_LEVEL, or ``owed`` >= 1 and a      0
+                    set not yet refreshed this round has no bank pending, or any age >=
+                    FORCE_LEVEL and ``owed`` - *n* >= -4 * PULLIN_MAX (*n* as below)
 0      pull-in      AB: no bank of the rank pending and ``owed`` - 4 >= -4 * PULLIN_MAX.      0
                     PB: the chosen set has no bank pending and ``owed`` - *n* >= -4 *
                     PULLIN_MAX, where *n* is the number of sets not yet refreshed this
                     round
 =====  ===========  =======================================================================  ============
+
+The per-bank due level is DUE_LEVEL = max(1, FORCE_LEVEL - 4). Below it a
+rank with postponed credit waits for a set with nothing pending, and only as
+credit runs out does it refresh a set with pending banks (section 6.4). A set
+whose age reaches FORCE_LEVEL, four slots below the age at which the rank is
+forced, makes the rank due whatever the pending banks, and at any balance that
+leaves the rest of the round within the pull-in limit. A scheduler that
+accepts class-1 requests therefore meets a refresh forced by age only where
+the pull-in limit holds the due REFsb back. The pending terms of the
+table are taken as section 6.4 states.
 
 Class 2 belongs to RFM for a bank at the ceiling and to VRR of a held bank.
 FORCE_LEVEL is at most 4 * POSTPONE_MAX - 4, so a forced refresh always has at
@@ -383,13 +435,31 @@ forced until the command that ends the condition is handshaken.
 
 In per-bank mode each round refreshes every set exactly once, in any order.
 The round ends when all four sets are done, and this is the rank's round
-boundary. A REFab completes a round at once. Among the sets not yet done, the
-sequencer prefers a set with no pending bank, then the set with the fewest
-pending banks, with a rotating tie break. A forced rank takes the not-yet-done
-set with the largest age (rotating tie break), keeps that choice until it is
-issued, and drains it (section 4.3). The set with the largest age is always one
-not yet done in the current round, because every done set was refreshed after
-every set that is still open.
+boundary. A REFab completes a round at once. The engine's round (shown in
+RANK_STATUS.ROUND_DONE) is updated by every REFsb and REFab handshake of the
+rank in either mode, is emptied while the rank is DISABLED or OPENING, and is
+otherwise kept, also across self-refresh and commits.
+
+A set is pending when any of its 8 banks is high in ``pending_banks``. The set
+choice and the pending terms of section 6.3 in cycle *t* use
+``pending_banks`` of cycle *t* - 2. Among the sets not yet done, a class 0 or
+class 1 candidate takes the set with the fewest pending banks, with a rotating
+tie break, so a set with no pending bank is taken whenever one is left. Below
+DUE_LEVEL the class-1 candidate exists only while such a set is left, so a due
+REFsb is postponed while every open set has work pending. At or above
+DUE_LEVEL it goes to the open set with the fewest pending banks. A class-1
+candidate of a rank with an age at or above FORCE_LEVEL takes the open set
+with the largest age instead, as a forced one does, and does not drain it.
+
+A forced rank takes the not-yet-done set with the largest age (rotating tie
+break), keeps that choice until it is issued, and drains it (section 4.3). A
+set kept in this way stays the choice of a class-1 candidate of the rank until
+it is issued. The
+set with the largest age is always one not yet done in the current round,
+because every done set was refreshed after every set that is still open.
+
+From a conservative start until its start refresh is handshaken, the rank's
+candidate is that REFab (section 7.2) whatever the refresh mode.
 
 6.5 Arbitration
 ---------------
@@ -425,6 +495,46 @@ Class 3 is served ahead of class 2, and the 4-slot margin below the hard limit
 (1,872 cycles at 2x) covers 16 class-2 commands and 4 class-3 commands at 48
 cycles each (960 cycles) with room to spare.
 
+6.7 DRAM round
+--------------
+
+The DRAM keeps, per rank, the sets refreshed by REFsb since its round began.
+The rank checker of the testbench holds every handshake to the following
+rules, and the engine never breaks them.
+
+=========================================================  ======================================================
+Event at the DRAM                                          Effect on the DRAM's round
+=========================================================  ======================================================
+REFsb to a set not in the round                            the set is added, and the round ends (empty) when all
+                                                           four sets are in it
+REFsb to a set already in the round                        error
+REFab                                                      every set is refreshed and the round ends, whatever
+                                                           it holds
+RFMab, RFMsb, VRR                                          no effect
+Mode commit, self-refresh entry and exit, reset of the     the round is kept
+engine alone
+=========================================================  ======================================================
+
+The engine's round (section 6.4) equals the DRAM's in every cycle, except from
+a reset of the engine or the rank's enable until its start refresh is
+handshaken. Both follow the
+same handshakes by the same rules, and a REFsb is presented only for a set not
+in the engine's round. The rules are met in the following cases as well.
+
+* At a conservative start the engine's round is empty and the DRAM's is
+  unknown. No REFsb is presented until the start REFab, which ends the DRAM's
+  round, so both are empty after it (section 7.2). This covers a reset of the
+  engine alone.
+* A rank is settled only with its round empty (section 7.3), so the DRAM enters
+  self-refresh with an empty round and both rounds are empty at the exit. A
+  rank that entered SELF_REFRESH from DISABLED leaves it through OPENING and
+  makes a conservative start.
+* A commit loads only at a round boundary, and no refresh or RFM command of
+  the rank formed under the old set is loaded into the output register after
+  the load (section 8.1). A mode change therefore meets an empty round in the
+  engine and in the DRAM, and every refresh command is of the mode in which it
+  is issued.
+
 7. Rank life cycle
 ==================
 
@@ -457,6 +567,15 @@ accumulator at zero, the round empty, and every RAA count at RAA_MMT. A reset
 of the engine alone, with the scheduler and DRAM running, therefore loses no
 protection.
 
+At a conservative start the DRAM's round (section 6.7) is unknown, so the
+rank's first refresh, the start refresh, is a REFab in either refresh mode. It
+is class 3 from the start until its handshake, whatever the balance and a
+commit in between, and it drains all 32 banks of the rank (section 4.3). It
+consumes 4 slots like every REFab and ends whatever round the DRAM holds, and
+the engine's round is empty after it. Until it is handshaken no REFsb of the
+rank is presented. Every rank leaving OPENING makes a conservative start,
+including a rank that entered SELF_REFRESH from DISABLED.
+
 Clearing a RANK_EN bit of an ACTIVE rank starts SETTLING, after which the rank
 is DISABLED. Clearing it in OPENING disables the rank at once. Clearing it in
 SELF_REFRESH takes effect when ``sr_req`` falls.
@@ -472,7 +591,7 @@ stays ACTIVE.
 
 In SETTLING the rank's RFM and VRR candidates are ignored, a request of the
 rank waiting at the port turns urgent, and the refresh candidate is class 3
-while ``owed`` > 0 or, in per-bank mode, the round is not complete. The rank is
+while ``owed`` > 0 or the round is not empty. The rank is
 settled when ``owed`` <= 0, the round is empty, no request of the rank is in
 the output register or was handshaken in the previous cycle, and no window of
 the rank is open. Then the rank enters SELF_REFRESH and ``sr_ack`` rises in
@@ -519,7 +638,12 @@ SELF_REFRESH, or its round is empty, no request of the rank is in the output
 register and none was handshaken in the previous cycle. A commit request and a
 round boundary in the same cycle load at that boundary. The new set governs
 windows from the next handshake and the candidate classes from the cycle after
-the load. A DISABLED rank follows
+the load. No REF or RFM command of the rank is loaded into the output register
+in the load cycle or in the cycle after it, because the arbiter's pick in
+those cycles was formed under the old set. A VRR may still be loaded (section
+11.8). The engine may hold back the rank's REF and RFM commands in the same
+way in a cycle in which a commit is requested or pending and the rank meets
+the load condition but the load does not happen. A DISABLED rank follows
 the shadow set in every cycle. Types RW and W1C act at once.
 
 8.2 Register map
@@ -653,6 +777,7 @@ Slot earned and refresh accounted                      both apply
 Rate change and forced refresh                         the new rate is used for the cycle's increment, and the refresh
                                                        is issued as forced
 Commit request and round boundary                      the set loads at that boundary
+Commit load and a REF or RFM pick of the rank          the pick is not loaded in the load cycle or the next one
 Shadow write and a pending commit                      the write is refused with PSLVERR
 VRR eligibility and a commit load                      eligibility takes the lower of the active and shadow RAA_MMT
 ``sr_req`` rise and forced refresh                     the refresh continues as part of settling
@@ -794,7 +919,8 @@ waiting class-1 request (section 6.5). The candidate is class 2 when its bank
 is held and class 1 otherwise, and it is shown only while
 
 * TRK_EN is 1 and the rank is ACTIVE,
-* ``vrr_ok`` of its bank is high (section 5.4),
+* ``vrr_ok`` of its bank is high and the shadow RAA_MMT is the one of the
+  previous cycle (section 5.4),
 * the rank's VRR queue holds two or fewer VRRs.
 
 11.6 Hold
@@ -874,9 +1000,9 @@ then ACTIVE            TRK_EN stays 1                   after the               
 (RANK_EN cleared and                                    conservative                     relies on RFM, which is the device's own
 set)                                                    start held back                  mitigation and is not trusted in this
                                                         by ``vrr_ok``                    build, so the mitigation is not dropped.
-                                                        until the first
-                                                        decrement of the
-                                                        bank (5.4)
+                                                        until the count
+                                                        is RAA_MMT - 4
+                                                        or lower (5.4)
 TRK_EN cleared         dropped         dropped, the     not shown from    emptied, in    The user has declared the device's own
                        in *L* + 1      bank is no       *L* + 1           flight         mitigation sufficient. RFM accounting
                                        longer blocked                     activations    goes on.

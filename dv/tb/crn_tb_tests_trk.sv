@@ -666,18 +666,6 @@ module crn_tb_tests_trk
 
   bit spacing_sva_off;
 
-  if (TRACKER_EN) begin : g_sva_control
-    always @(spacing_sva_off) begin
-      if (spacing_sva_off) begin
-        $assertoff(0, crn_tb.u_dut.g_tracker.u_tracker.u_sva.g_lane[0].a_act_spacing);
-        $assertoff(0, crn_tb.u_dut.g_tracker.u_tracker.u_sva.g_lane[1].a_act_spacing);
-      end else begin
-        $asserton(0, crn_tb.u_dut.g_tracker.u_tracker.u_sva.g_lane[0].a_act_spacing);
-        $asserton(0, crn_tb.u_dut.g_tracker.u_tracker.u_sva.g_lane[1].a_act_spacing);
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Hot-row traffic in the other tests (tracker build)
   // ---------------------------------------------------------------------------
