@@ -161,7 +161,8 @@ module crn_vrr_gen_formal
   // ---------------------------------------------------------------------------
   // A mitigation of a bank comes only when the bank had no pending
   // mitigation in the cycle before and none was written in that cycle, as
-  // the table pipeline decides it one cycle ahead of its write.
+  // the table pipeline decides it one cycle ahead of its write. One update
+  // makes a mitigation or a hold, never both.
   logic [     BANKS-1:0] pending_q;
   logic                  mit_q;
   logic [BANK_WIDTH-1:0] mit_bank_q;
@@ -183,6 +184,7 @@ module crn_vrr_gen_formal
     if (mit_valid) begin
       m_mit_free : assume (!init_q && !pending_q[mit_bank] && !(mit_q && (mit_bank_q == mit_bank)));
     end
+    m_mit_or_hold : assume (!(mit_valid && hold_set));
   end
 
   // ---------------------------------------------------------------------------

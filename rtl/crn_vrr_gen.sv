@@ -74,7 +74,6 @@ module crn_vrr_gen
   // ---------------------------------------------------------------------------
   // Pending mitigations
   // ---------------------------------------------------------------------------
-  logic     [ROW_WIDTH-1:0] aggressor_q [BANKS];
   victims_t                 victims_q   [BANKS];
   victims_t                 victims_left[BANKS];
   victims_t                 victims_d   [BANKS];
@@ -83,21 +82,46 @@ module crn_vrr_gen
   logic     [    BANKS-1:0] issued;
   logic     [    BANKS-1:0] busy;
   victims_t                 new_victims;
+  logic     [    BANKS-1:0] mit_hit;
+  logic     [    BANKS-1:0] hold_hit;
+
+  // Bank decode in two halves, so that each bank bit of the table pipeline
+  // drives a few gates rather than all 32 compares
+  localparam int LOW_BITS = BANK_WIDTH / 2 + 1;
+  localparam int LOW_SIZE = 1 << LOW_BITS;
+  localparam int HIGH_SIZE = BANKS / LOW_SIZE;
+
+  function automatic logic [BANKS-1:0] bank_decode(input logic [BANK_WIDTH-1:0] bank);
+    logic [    BANKS-1:0] onehot;
+    logic [HIGH_SIZE-1:0] high;
+    logic [ LOW_SIZE-1:0] low;
+    high = HIGH_SIZE'(1) << (bank >> LOW_BITS);
+    low  = LOW_SIZE'(1) << bank[LOW_BITS-1:0];
+    for (int b = 0; b < BANKS; b++) begin
+      onehot[b] = high[b/LOW_SIZE] && low[b%LOW_SIZE];
+    end
+    return onehot;
+  endfunction
 
   assign issued      = vrr_valid ? (BANK_ONE << vrr_bank) : '0;
   assign new_victims = victim_mask(mit_row, blast_radius, row_max);
+  assign mit_hit     = mit_valid ? bank_decode(mit_bank) : '0;
+  assign hold_hit    = hold_set ? bank_decode(hold_bank) : '0;
 
-  // An issued VRR always takes the bank's lowest remaining slot
+  // An issued VRR always takes the bank's lowest remaining slot. A bank is
+  // mitigated only with nothing pending and never in the cycle of a hold, so
+  // the hold follows the victims left alone. That keeps the new victims' row
+  // compares off the path to the guard.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       busy[b]         = |victims_q[b];
       victims_left[b] = issued[b] ? (victims_q[b] & (victims_q[b] - 1'b1)) : victims_q[b];
       pending[b]      = |victims_left[b];
       victims_d[b]    = victims_left[b];
-      if (mit_valid && (mit_bank == BANK_WIDTH'(b))) begin
+      if (mit_hit[b]) begin
         victims_d[b] = new_victims;
       end
-      hold_d[b] = (hold_q[b] || (hold_set && (hold_bank == BANK_WIDTH'(b)))) && (|victims_d[b]);
+      hold_d[b] = (hold_q[b] || hold_hit[b]) && pending[b];
       if (!trk_en) begin
         victims_d[b] = '0;
         hold_d[b]    = 1'b0;
@@ -119,13 +143,39 @@ module crn_vrr_gen
     end
   end
 
+  assign hold_next = hold_d;
+
+  // ---------------------------------------------------------------------------
+  // Victim rows
+  // ---------------------------------------------------------------------------
+  // Every bank forms its first victim row from registers alone, so only a
+  // flat AND-OR mux is left behind the bank choice. Steps are two's
+  // complement, -4 to +4.
+  localparam int STEP_WIDTH = DIST_WIDTH + 1;
+
+  logic [ROW_WIDTH-1:0] aggressor_q[BANKS];
+  logic [ROW_WIDTH-1:0] first_row  [BANKS];
+
   always_ff @(posedge clk) begin
-    if (mit_valid) begin
-      aggressor_q[mit_bank] <= mit_row;
+    for (int b = 0; b < BANKS; b++) begin
+      if (mit_hit[b]) begin
+        aggressor_q[b] <= mit_row;
+      end
     end
   end
 
-  assign hold_next = hold_d;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic [STEP_WIDTH-1:0] step;
+      step = '0;
+      for (int j = VICTIMS - 1; j >= 0; j--) begin
+        if (victims_q[b][j]) begin
+          step = (j % 2 == 0) ? -STEP_WIDTH'(slot_dist(j)) : STEP_WIDTH'(slot_dist(j));
+        end
+      end
+      first_row[b] = aggressor_q[b] + {{(ROW_WIDTH - STEP_WIDTH) {step[STEP_WIDTH-1]}}, step};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Bank choice
@@ -133,54 +183,46 @@ module crn_vrr_gen
   // Held banks go first. Within a group banks rotate from the one after the
   // bank of the last issued VRR. The bank of this cycle's issued VRR waits a
   // cycle, so a candidate never repeats an issued victim.
+  // The pick is one-hot, the first pool bank from rotate_q up, else the
+  // first one from bank 0, so the row mux behind it is a flat AND-OR.
   logic [     BANKS-1:0] eligible;
   logic [     BANKS-1:0] held_eligible;
   logic [     BANKS-1:0] pool;
-  logic [     BANKS-1:0] pool_rotated;
-  logic [BANK_WIDTH-1:0] pick_offset;
+  logic [     BANKS-1:0] pool_upper;
+  logic [     BANKS-1:0] first_upper;
+  logic [     BANKS-1:0] first_any;
+  logic [     BANKS-1:0] pick_onehot;
   logic [BANK_WIDTH-1:0] pick_bank;
   logic [ ROW_WIDTH-1:0] pick_row;
   logic [BANK_WIDTH-1:0] rotate_q;
 
+  // Lowest set bit, with a prefix OR of log depth
+  function automatic logic [BANKS-1:0] lowest_one(input logic [BANKS-1:0] banks);
+    logic [BANKS-1:0] below;
+    below = banks << 1;
+    for (int shift = 1; shift < BANKS; shift *= 2) begin
+      below |= below << shift;
+    end
+    return banks & ~below;
+  endfunction
+
   assign eligible      = busy & ~issued & vrr_ok;
   assign held_eligible = eligible & hold_q;
   assign pool          = (|held_eligible) ? held_eligible : eligible;
-  assign pool_rotated  = (pool >> rotate_q)
-                      | (pool << ((BANK_WIDTH + 1)'(BANKS) - (BANK_WIDTH + 1)'(rotate_q)));
+  assign pool_upper    = pool & ({BANKS{1'b1}} << rotate_q);
+  assign first_upper   = lowest_one(pool_upper);
+  assign first_any     = lowest_one(pool);
+  assign pick_onehot   = (|pool_upper) ? first_upper
+                       : (|pool) ? first_any : (BANK_ONE << rotate_q);
 
   always_comb begin
-    pick_offset = '0;
-    for (int b = BANKS - 1; b >= 0; b--) begin
-      if (pool_rotated[b]) begin
-        pick_offset = BANK_WIDTH'(b);
-      end
-    end
-  end
-
-  assign pick_bank = rotate_q + pick_offset;
-
-  // The step from the aggressor to each bank's first victim comes from
-  // registers alone, so only one add is left behind the bank choice, which
-  // otherwise misses the clock. Steps are two's complement, -4 to +4.
-  localparam int STEP_WIDTH = DIST_WIDTH + 1;
-
-  logic [STEP_WIDTH-1:0] first_step[BANKS];
-  logic [STEP_WIDTH-1:0] pick_step;
-
-  always_comb begin
+    pick_bank = '0;
+    pick_row  = '0;
     for (int b = 0; b < BANKS; b++) begin
-      first_step[b] = '0;
-      for (int j = VICTIMS - 1; j >= 0; j--) begin
-        if (victims_q[b][j]) begin
-          first_step[b] = (j % 2 == 0) ? -STEP_WIDTH'(slot_dist(j)) : STEP_WIDTH'(slot_dist(j));
-        end
-      end
+      pick_bank |= pick_onehot[b] ? BANK_WIDTH'(b) : '0;
+      pick_row  |= (pick_onehot[b] && busy[b]) ? first_row[b] : '0;
     end
   end
-
-  assign pick_step = first_step[pick_bank];
-  assign pick_row  = busy[pick_bank] ?
-      aggressor_q[pick_bank] + {{(ROW_WIDTH - STEP_WIDTH) {pick_step[STEP_WIDTH-1]}}, pick_step} : '0;
 
   // ---------------------------------------------------------------------------
   // Candidate register
