@@ -55,6 +55,7 @@ module crn_act_account_formal
   crn_cand_if cand_bus ();
   crn_block_if block_bus ();
   logic [TOTAL_BANKS-1:0] vrr_ok;
+  logic                   shadow_moved;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     always_comb begin
@@ -95,7 +96,8 @@ module crn_act_account_formal
       .issue (issue_bus.sink),
       .cand  (cand_bus.source),
       .block (block_bus.account),
-      .vrr_ok(vrr_ok)
+      .vrr_ok(vrr_ok),
+      .shadow_moved(shadow_moved)
   );
 
   // ---------------------------------------------------------------------------
@@ -162,6 +164,7 @@ module crn_act_account_formal
   // causes, which only forbid more ACTs.
   logic [TOTAL_BANKS-1:0] blocked_q;
   logic [TOTAL_BANKS-1:0] vrr_ok_q;
+  logic                   shadow_moved_q;
 
   assign block_bus.blocked = blocked_q;
 
@@ -171,7 +174,8 @@ module crn_act_account_formal
     end else begin
       blocked_q <= block_bus.ceiling_next;
     end
-    vrr_ok_q <= vrr_ok;
+    vrr_ok_q       <= vrr_ok;
+    shadow_moved_q <= shadow_moved;
   end
 
   // ---------------------------------------------------------------------------
@@ -252,8 +256,9 @@ module crn_act_account_formal
   // Lane rules of the specification: one ACT per rank per cycle, none to a
   // blocked bank or a DISABLED or SELF_REFRESH rank, and TRK_ACT_SPACING
   // between two ACTs to the tracked bank. A VRR loads only for a bank whose
-  // eligibility held in the cycle before with its rank ACTIVE, as the
-  // arbiter's pick stage gives,
+  // eligibility held in the cycle before with its rank ACTIVE and the shadow
+  // RAA_MMT unchanged, which is when the tracker shows the candidate to the
+  // arbiter's pick stage,
   // and none of whose banks is in the request register or was handshaken
   // in the previous cycle. Rules that only concern other banks are left out,
   // because no other bank's traffic reaches the tracked bank's count.
@@ -289,7 +294,8 @@ module crn_act_account_formal
     m_spacing : assume ((acts == '0) || ((acts == 2'd1) && (gap_q == GAP_FULL)));
     if (load && (new_cmd == CMD_VRR) && ({load_rank, load_bank} == {TRACK_RANK, TRACK_BANK})) begin
       m_vrr_eligible :
-      assume (!init_q && vrr_ok_q[TRACKED] && (state_q[TRACK_RANK] == 3'(RANK_ACTIVE)));
+      assume (!init_q && vrr_ok_q[TRACKED] && !shadow_moved_q
+              && (state_q[TRACK_RANK] == 3'(RANK_ACTIVE)));
       m_vrr_not_out : assume (!req_valid_q || (req_rank_q != load_rank) || !req_banks_q[load_bank]);
       m_vrr_not_event : assume (!ev_valid_q || (ev_rank_q != load_rank) || !ev_banks_q[load_bank]);
     end
@@ -428,12 +434,26 @@ module crn_act_account_formal
   logic [RAA_WIDTH-1:0] model_before_q;
   logic                 vrr_before_q;
   logic                 at_both_q;
+  logic                 shadow_before_q;
+  logic [RAA_WIDTH-1:0] shadow_mmt_q;
+  logic                 vrr_ok_next;
+  logic                 vrr_ok_model_q;
+
+  // Eligibility of the next cycle: count, VRRs in flight, the reservation
+  // and three of headroom below both RAA_MMTs, rank neither DISABLED nor
+  // OPENING
+  assign vrr_ok_next = !held
+      && ((WIDE'(model_q) + WIDE'(vrr_now) + WIDE'(vrr_waiting) + WIDE'(3)) < WIDE'(mmt))
+      && ((WIDE'(model_q) + WIDE'(vrr_now) + WIDE'(vrr_waiting) + WIDE'(3)) < WIDE'(shadow_mmt));
 
   always_ff @(posedge clk) begin
     mmt_q          <= raa_mmt;
     model_before_q <= model_q;
     vrr_before_q   <= vrr_now;
     at_both_q      <= !init_q && rst_n && (model_q >= mmt) && (model_q >= mmt_before);
+    vrr_ok_model_q <= rst_n && vrr_ok_next;
+    shadow_mmt_q   <= shadow_mmt;
+    shadow_before_q <= !init_q && rst_n;
     if (!rst_n) begin
       model_q <= RAA_MMT_RESET;
     end else begin
@@ -461,12 +481,11 @@ module crn_act_account_formal
       assert (block_bus.ceiling_next[TRACKED] ==
               (held || ((WIDE'(model_next) + WIDE'(vrr_waiting)) >= WIDE'(mmt))));
 
-      // VRR eligibility from the count, VRRs in flight and the reservation
-      a_vrr_ok_exact :
-      assert (vrr_ok[TRACKED] ==
-              (((WIDE'(model_q) + WIDE'(vrr_now) + WIDE'(vrr_waiting) + WIDE'(1)) < WIDE'(mmt))
-              && ((WIDE'(model_q) + WIDE'(vrr_now) + WIDE'(vrr_waiting) + WIDE'(1))
-                  < WIDE'(shadow_mmt))));
+      // VRR eligibility registered from the cycle before
+      a_vrr_ok_exact : assert (vrr_ok[TRACKED] == vrr_ok_model_q);
+
+      // The shadow RAA_MMT changed since the cycle before
+      a_shadow_moved : assert (!shadow_before_q || (shadow_moved == (shadow_mmt != shadow_mmt_q)));
 
       // No ACT raises a count at or above both the ceiling of this cycle and
       // the one of the cycle before

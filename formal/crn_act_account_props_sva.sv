@@ -165,11 +165,13 @@ module crn_act_account_props_sva
     assert property (block.ceiling_next[b] ==
                      (held[R] || (model_next[b] + int'(vrr_waiting[b]) >= mmt[R])));
 
+    // Registered: the check of this cycle is the eligibility of the next
     p_vrr_ok_exact :
-    assert property (vrr_ok[b] ==
-                     ((model_q[b] + int'(vrr_now[b]) + int'(vrr_waiting[b]) + 1 < mmt[R])
-                      && (model_q[b] + int'(vrr_now[b]) + int'(vrr_waiting[b]) + 1
-                          < int'(cfg.shadow_mmt))));
+    assert property (started_q |=> vrr_ok[b] == $past(
+        !held[R]
+        && (model_q[b] + int'(vrr_now[b]) + int'(vrr_waiting[b]) + 3 < mmt[R])
+        && (model_q[b] + int'(vrr_now[b]) + int'(vrr_waiting[b]) + 3 < int'(cfg.shadow_mmt))
+    ));
 
     // A count at or above both ceilings is blocked, so no legal ACT raises it
     p_ceiling_blocked :

@@ -4,7 +4,9 @@
 
 module crn_act_account
   import crn_pkg::*;
-(
+#(
+    parameter bit TRACKER_EN = 1'b0
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
            crn_cfg_if.account                     cfg,
@@ -13,7 +15,8 @@ module crn_act_account
            crn_issue_if.sink                      issue,
            crn_cand_if.source                     cand,
            crn_block_if.account                   block,
-    output logic                [TOTAL_BANKS-1:0] vrr_ok
+    output logic                [TOTAL_BANKS-1:0] vrr_ok,
+    output logic                                  shadow_moved
 );
 
   // ---------------------------------------------------------------------------
@@ -25,12 +28,22 @@ module crn_act_account
 
   localparam logic [RAA_WIDTH-1:0] RAA_MAX = '1;
 
-  // A VRR must leave room for one legal ACT between the eligibility check
-  // and the cycle in which its reservation reaches the blocked mask.
-  localparam int VRR_HEADROOM = 1;
+  // The check runs a cycle ahead of the candidate, so beyond the VRR itself
+  // it leaves room for an ACT and a reservation in that cycle and one more ACT.
+  localparam int VRR_HEADROOM = 3;
 
   typedef logic [RAA_WIDTH-1:0] raa_t;
   typedef logic [DIFF_WIDTH-1:0] diff_t;
+
+  // Tracker build: a count that keeps vrr_ok low with no VRR in flight
+  // also needs RFM, so a held bank waiting for vrr_ok always has a way down
+  function automatic raa_t vrr_floor(input raa_t threshold);
+    return (threshold > RAA_WIDTH'(VRR_HEADROOM)) ? threshold - RAA_WIDTH'(VRR_HEADROOM) : '0;
+  endfunction
+
+  function automatic raa_t lower(input raa_t a, input raa_t b);
+    return (a < b) ? a : b;
+  endfunction
 
   function automatic raa_t saturate(input logic [SUM_WIDTH-1:0] value);
     return value[RAA_WIDTH] ? RAA_MAX : value[RAA_WIDTH-1:0];
@@ -45,38 +58,70 @@ module crn_act_account
   // Per-rank terms
   // ---------------------------------------------------------------------------
   raa_t                 imt            [NUM_RANKS];
+  raa_t                 rfm_threshold_q[NUM_RANKS];
   raa_t                 mmt            [NUM_RANKS];
   raa_t                 decrement      [NUM_RANKS];
   logic [NUM_RANKS-1:0] hold;
   logic [NUM_RANKS-1:0] active;
   logic [NUM_RANKS-1:0] all_bank;
-  logic [NUM_RANKS-1:0] vrr_counted;
+  logic [NUM_RANKS-1:0] refresh_event_q;
+  logic [NUM_RANKS-1:0] rfm_event_q;
+  logic [NUM_RANKS-1:0] vrr_event_q;
   logic [NUM_RANKS-1:0] vrr_reserved;
   logic [NUM_RANKS-1:0] rfm_set_issued;
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      imt[r]       = cfg.active[r].raa_imt;
+      imt[r]       = TRACKER_EN ? rfm_threshold_q[r] : cfg.active[r].raa_imt;
       mmt[r]       = cfg.active[r].raa_mmt;
       hold[r]      = (rank.state[r] == RANK_DISABLED) || (rank.state[r] == RANK_OPENING);
       active[r]    = rank.state[r] == RANK_ACTIVE;
       all_bank[r]  = cfg.active[r].rfm_all_bank && !cfg.active[r].ref_per_bank;
 
       decrement[r] = '0;
-      if (issue.ev_valid && (issue.ev_rank == r[RANK_WIDTH-1:0])) begin
-        if (is_refresh(issue.ev_cmd)) begin
-          decrement[r] = cfg.active[r].ref_dec;
-        end else if (is_rfm(issue.ev_cmd)) begin
-          decrement[r] = cfg.active[r].rfm_dec;
-        end
+      if (refresh_event_q[r]) begin
+        decrement[r] = cfg.active[r].ref_dec;
+      end else if (rfm_event_q[r]) begin
+        decrement[r] = cfg.active[r].rfm_dec;
       end
 
-      vrr_counted[r]    = issue.ev_valid && (issue.ev_rank == r[RANK_WIDTH-1:0]) &&
-                          (issue.ev_cmd == CMD_VRR);
       vrr_reserved[r]   = issue.req_valid && (issue.req_rank == r[RANK_WIDTH-1:0]) &&
                           (issue.req_cmd == CMD_VRR);
       rfm_set_issued[r] = issue.ev_valid && (issue.ev_rank == r[RANK_WIDTH-1:0]) &&
                           (issue.ev_cmd == CMD_RFMSB);
+    end
+  end
+
+  // Tracker build: RFM threshold of the next cycle, registered to keep the
+  // compares off the counter paths
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!rst_n) begin
+        rfm_threshold_q[r] <= lower(RAA_IMT_RESET, vrr_floor(RAA_MMT_RESET));
+      end else begin
+        rfm_threshold_q[r] <= lower(cfg.active[r].raa_imt,
+                                    vrr_floor(lower(cfg.active[r].raa_mmt, cfg.shadow_mmt)));
+      end
+    end
+  end
+
+  // Issue event kinds per rank, decoded from the handshake a cycle early so
+  // that only the decrement mux stands before the counters. They equal the
+  // rank's issue event of the cycle they are used in.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_event_q <= '0;
+      rfm_event_q     <= '0;
+      vrr_event_q     <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        refresh_event_q[r] <= issue.hs && (issue.req_rank == r[RANK_WIDTH-1:0])
+                           && is_refresh(issue.req_cmd);
+        rfm_event_q[r]     <= issue.hs && (issue.req_rank == r[RANK_WIDTH-1:0])
+                           && is_rfm(issue.req_cmd);
+        vrr_event_q[r]     <= issue.hs && (issue.req_rank == r[RANK_WIDTH-1:0])
+                           && (issue.req_cmd == CMD_VRR);
+      end
     end
   end
 
@@ -103,6 +148,7 @@ module crn_act_account
   logic [TOTAL_BANKS-1:0] imt_flag_d;
   logic [TOTAL_BANKS-1:0] mmt_flag_q;
   logic [TOTAL_BANKS-1:0] mmt_flag_d;
+  logic [TOTAL_BANKS-1:0] vrr_ok_d;
 
   // ---------------------------------------------------------------------------
   // Per-bank counters
@@ -134,7 +180,7 @@ module crn_act_account
       assign {borrow, remainder} = {1'b0, count_q[B]} - {1'b0, lowered};
       assign floored = borrow ? '0 : remainder;
 
-      assign vrr = vrr_counted[r] && issue.ev_banks[bank];
+      assign vrr = vrr_event_q[r] && issue.ev_banks[bank];
       assign reserved = vrr_reserved[r] && issue.req_banks[bank];
       assign pending = {1'b0, vrr} + {1'b0, reserved};
 
@@ -143,13 +189,14 @@ module crn_act_account
       assign imt_short = diff_t'(imt[r]) - diff_t'(floored) - diff_t'(vrr);
       assign ceiling_short = diff_t'(mmt[r]) - diff_t'(floored) - diff_t'(pending);
 
-      // VRR eligibility on the undecremented count
+      // VRR eligibility of the next cycle, on the undecremented count
       // The shadow RAA_MMT is checked as well because a commit can load in
       // the cycles between this check and the output register, after which
       // no load can happen until the VRR is counted. Two parallel compares
       // keep a min mux off the path.
       assign vrr_reach = {1'b0, count_q[B]} + SUM_WIDTH'(pending) + SUM_WIDTH'(VRR_HEADROOM);
-      assign vrr_ok[B] = (vrr_reach < {1'b0, mmt[r]}) && (vrr_reach < {1'b0, cfg.shadow_mmt});
+      assign vrr_ok_d[B] = !hold[r] && (vrr_reach < {1'b0, mmt[r]})
+          && (vrr_reach < {1'b0, cfg.shadow_mmt});
 
       // Lane count
       always_comb begin
@@ -180,6 +227,30 @@ module crn_act_account
       imt_flag_q <= imt_flag_d;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // VRR eligibility
+  // ---------------------------------------------------------------------------
+  // vrr_ok leaves from a register because the tracker's bank choice behind
+  // it fills the cycle. A shadow write that lands between the check and the
+  // candidate is caught by shadow_moved, which hides every VRR candidate for
+  // that cycle: a commit written two cycles after it could otherwise load
+  // the lower RAA_MMT before the VRR reaches the output register.
+  logic [TOTAL_BANKS-1:0] vrr_ok_q;
+  raa_t                   shadow_mmt_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vrr_ok_q     <= '0;
+      shadow_mmt_q <= RAA_MMT_RESET;
+    end else begin
+      vrr_ok_q     <= vrr_ok_d;
+      shadow_mmt_q <= cfg.shadow_mmt;
+    end
+  end
+
+  assign vrr_ok       = vrr_ok_q;
+  assign shadow_moved = cfg.shadow_mmt != shadow_mmt_q;
 
   // ---------------------------------------------------------------------------
   // RFM set rotation

@@ -12,6 +12,7 @@ module crn_hot_row_tracker
           crn_act_if.sink                        act,
           crn_issue_if.sink                      issue,
     input logic                [TOTAL_BANKS-1:0] vrr_ok,
+    input logic                                  shadow_moved,
           crn_cand_if.source                     cand,
           crn_block_if.tracker                   block
 );
@@ -67,6 +68,7 @@ module crn_hot_row_tracker
     logic   [ ROW_WIDTH-1:0] mit_row;
     logic                    hold_set;
     logic   [BANK_WIDTH-1:0] hold_bank;
+    logic                    cand_valid;
     class_e                  cand_klass;
 
     assign trk_en    = cfg.active[r].trk_en;
@@ -114,13 +116,16 @@ module crn_hot_row_tracker
         .pending     (pending),
         .vrr_ok      (vrr_ok[r*BANKS+:BANKS]),
         .cand_held   (cand.held[r]),
-        .cand_valid  (cand.valid[r]),
+        .cand_valid  (cand_valid),
         .cand_klass  (cand_klass),
         .cand_banks  (cand.banks[r]),
         .cand_row    (cand.row[r]),
         .hold_next   (block.hold_next[r*BANKS+:BANKS])
     );
 
+    // A candidate checked against the shadow RAA_MMT before a shadow write
+    // must not be shown in the cycle after it
+    assign cand.valid[r] = cand_valid && !shadow_moved;
     assign cand.klass[r] = cand_klass;
     assign cand.cmd[r]   = CMD_VRR;
   end

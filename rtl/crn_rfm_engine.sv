@@ -67,6 +67,7 @@ module crn_rfm_engine
   logic [NUM_RANKS-1:0]   rate_2x_q;
   logic [NUM_RANKS-1:0]   sr_req_sync;
   logic [TOTAL_BANKS-1:0] vrr_ok;
+  logic                   shadow_moved;
 
   // ---------------------------------------------------------------------------
   // Input staging
@@ -159,16 +160,19 @@ module crn_rfm_engine
   // ---------------------------------------------------------------------------
   // Activation accounting
   // ---------------------------------------------------------------------------
-  crn_act_account u_account (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .cfg   (cfg_bus.account),
-      .rank  (rank_bus.observer),
-      .act   (act_bus.sink),
-      .issue (issue_bus.sink),
-      .cand  (rfm_cand.source),
-      .block (block_bus.account),
-      .vrr_ok(vrr_ok)
+  crn_act_account #(
+      .TRACKER_EN(TRACKER_EN)
+  ) u_account (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg_bus.account),
+      .rank        (rank_bus.observer),
+      .act         (act_bus.sink),
+      .issue       (issue_bus.sink),
+      .cand        (rfm_cand.source),
+      .block       (block_bus.account),
+      .vrr_ok      (vrr_ok),
+      .shadow_moved(shadow_moved)
   );
 
   // ---------------------------------------------------------------------------
@@ -176,15 +180,16 @@ module crn_rfm_engine
   // ---------------------------------------------------------------------------
   if (TRACKER_EN) begin : g_tracker
     crn_hot_row_tracker u_tracker (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .cfg   (cfg_bus.unit),
-        .rank  (rank_bus.observer),
-        .act   (act_bus.sink),
-        .issue (issue_bus.sink),
-        .vrr_ok(vrr_ok),
-        .cand  (vrr_cand.source),
-        .block (block_bus.tracker)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cfg         (cfg_bus.unit),
+        .rank        (rank_bus.observer),
+        .act         (act_bus.sink),
+        .issue       (issue_bus.sink),
+        .vrr_ok      (vrr_ok),
+        .shadow_moved(shadow_moved),
+        .cand        (vrr_cand.source),
+        .block       (block_bus.tracker)
     );
   end else begin : g_no_tracker
     assign vrr_cand.valid     = '0;

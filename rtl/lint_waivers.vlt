@@ -18,9 +18,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/crn_pkg.sv" -match "*'bank'*"
 // -----------------------------------------------------------------------------
 // Top level
 // -----------------------------------------------------------------------------
-// The VRR headroom mask from activation accounting is read only by the
-// hot-row tracker, which the base build leaves out.
+// The VRR eligibility mask and the shadow RAA_MMT change flag from activation
+// accounting are read only by the hot-row tracker, which the base build
+// leaves out.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/crn_rfm_engine.sv" -match "*'vrr_ok'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/crn_rfm_engine.sv" -match "*'shadow_moved'*"
 
 // The base build ties off the VRR candidate, so the arbiter's held flag
 // for that source has no reader there.

@@ -5,7 +5,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module crn_act_account_sva
   import crn_pkg::*;
-(
+#(
+    parameter bit TRACKER_EN = 1'b0
+) (
     input logic                                  clk,
     input logic                                  rst_n,
           crn_cfg_if.account                     cfg,
@@ -15,6 +17,7 @@ module crn_act_account_sva
           crn_cand_if.source                     cand,
           crn_block_if.account                   block,
     input logic                [TOTAL_BANKS-1:0] vrr_ok,
+    input logic                                  shadow_moved,
     input logic                [  RAA_WIDTH-1:0] count_q[TOTAL_BANKS]
 );
 
@@ -22,7 +25,7 @@ module crn_act_account_sva
   // Constants
   // ---------------------------------------------------------------------------
   localparam int RAA_LIMIT = (1 << RAA_WIDTH) - 1;
-  localparam int VRR_HEADROOM = 1;
+  localparam int VRR_HEADROOM = 3;
   localparam int GAP_WIDTH = $clog2(TRK_ACT_SPACING + 1);
   localparam int FLAT_WIDTH = RANK_WIDTH + BANK_WIDTH;
 
@@ -48,9 +51,17 @@ module crn_act_account_sva
   logic [NUM_RANKS-1:0] held;
   logic [NUM_RANKS-1:0] act_off;
   logic                 past_valid_q;
+  logic [RAA_WIDTH-1:0] shadow_held;
+
+  wide_t vrr_floor[NUM_RANKS];
+  wide_t threshold_held[NUM_RANKS];
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
+      vrr_floor[r] = (cfg.active[r].raa_mmt < cfg.shadow_mmt) ? wide_t'(cfg.active[r].raa_mmt)
+                                                               : wide_t'(cfg.shadow_mmt);
+      vrr_floor[r] = (vrr_floor[r] > wide_t'(VRR_HEADROOM)) ? vrr_floor[r] - wide_t'(VRR_HEADROOM)
+                                                             : '0;
       ceiling[r]     = wide_t'(cfg.active[r].raa_mmt);
       ref_lowered[r] = wide_t'(cfg.active[r].ref_dec);
       rfm_lowered[r] = wide_t'(cfg.active[r].rfm_dec);
@@ -64,10 +75,23 @@ module crn_act_account_sva
   // one cycle after the commit loads.
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      imt_held[r]     <= wide_t'(cfg.active[r].raa_imt);
+      imt_held[r]     <= TRACKER_EN ? threshold_held[r] : wide_t'(cfg.active[r].raa_imt);
+      // Tracker build: the lower of RAA_IMT and the count at which vrr_ok is
+      // low with nothing in flight, one cycle further back
+      threshold_held[r] <= (vrr_floor[r] < wide_t'(cfg.active[r].raa_imt)) ?
+          vrr_floor[r] : wide_t'(cfg.active[r].raa_imt);
       ceiling_held[r] <= ceiling[r];
     end
+    shadow_held <= cfg.shadow_mmt;
   end
+
+  // The shadow RAA_MMT of the previous cycle, against this one
+  a_shadow_moved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q |-> shadow_moved == (cfg.shadow_mmt != shadow_held));
+
+  c_shadow_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) shadow_moved);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,6 +145,7 @@ module crn_act_account_sva
     logic                 vrr_waiting;
     logic                 expect_ceiling;
     logic                 expect_vrr_ok;
+    logic                 expect_vrr_ok_q;
     logic                 dec_with_act;
     logic                 saturated;
     logic                 rule_break;
@@ -161,7 +186,8 @@ module crn_act_account_sva
         expect_count = raised;
       end
       expect_ceiling = held[R] || (expect_count + wide_t'(vrr_waiting) >= ceiling[R]);
-      expect_vrr_ok  = (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
+      expect_vrr_ok  = !held[R]
+                    && (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
                         ceiling[R])
                     && (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
                         wide_t'(cfg.shadow_mmt));
@@ -198,6 +224,7 @@ module crn_act_account_sva
       count_before_q <= count_q[b];
       acts_q         <= acts;
       vrr_q          <= vrr_now;
+      expect_vrr_ok_q <= expect_vrr_ok;
       at_ceiling_q   <= past_valid_q && !held[R] && !rule_break && !excused_q &&
                         (count >= ceiling[R]) && (count >= ceiling_held[R]);
     end
@@ -210,8 +237,10 @@ module crn_act_account_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       block.ceiling_next[b] == expect_ceiling);
 
+    // Eligibility is registered: checked on this cycle, shown in the next
     a_vrr_ok :
-    assert property (@(posedge clk) disable iff (!rst_n) vrr_ok[b] == expect_vrr_ok);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q |-> vrr_ok[b] == expect_vrr_ok_q);
 
     // Nothing but a rule-breaking ACT raises a count at the ceiling in force
     a_no_raise :
@@ -302,4 +331,4 @@ endmodule
 
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind crn_act_account crn_act_account_sva u_sva (.*);
+bind crn_act_account crn_act_account_sva #(.TRACKER_EN(TRACKER_EN)) u_sva (.*);

@@ -15,6 +15,7 @@ module crn_hot_row_tracker_sva
     input logic [  ACT_LANES-1:0][RANK_WIDTH-1:0] act_rank,
     input logic [  ACT_LANES-1:0][BANK_WIDTH-1:0] act_bank,
     input logic [TOTAL_BANKS-1:0]                 vrr_ok,
+    input logic                                   shadow_moved,
     input logic [  NUM_RANKS-1:0]                 cand_valid,
     input logic [  NUM_RANKS-1:0]                 cand_ceiling,
     input logic [  NUM_RANKS-1:0]                 cand_is_vrr,
@@ -92,6 +93,10 @@ module crn_hot_row_tracker_sva
     assert property (@(posedge clk) disable iff (!rst_n)
                      cand_valid[r] |-> (trk_en[r] && active[r]
                                         && |(cand_banks[r] & vrr_ok[r*BANKS+:BANKS])));
+
+    // No candidate in a cycle whose shadow RAA_MMT has just changed
+    a_cand_shadow :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_moved |-> !cand_valid[r]);
 
     a_cand_class :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -175,6 +180,7 @@ bind crn_hot_row_tracker crn_hot_row_tracker_sva u_sva (
     .act_rank(act.rank),
     .act_bank(act.bank),
     .vrr_ok(vrr_ok),
+    .shadow_moved(shadow_moved),
     .cand_valid(cand.valid),
     .cand_ceiling({
       cand.klass[3] == crn_pkg::CLASS_CEILING,

@@ -11,7 +11,7 @@ module crn_account_tb;
   // Run control
   // ---------------------------------------------------------------------------
   localparam int RAA_LIMIT = (1 << RAA_WIDTH) - 1;
-  localparam int VRR_HEADROOM = 1;
+  localparam int VRR_HEADROOM = 3;
   localparam int MAX_ERRORS = 20;
   localparam int DEFAULT_CYCLES = 200000;
   localparam int WATCHDOG = 10_000_000;
@@ -40,17 +40,22 @@ module crn_account_tb;
   crn_block_if block_bus ();
 
   logic [TOTAL_BANKS-1:0] vrr_ok;
+  logic                   shadow_moved;
 
-  crn_act_account u_dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .cfg   (cfg_bus.account),
-      .rank  (rank_bus.observer),
-      .act   (act_bus.sink),
-      .issue (issue_bus.sink),
-      .cand  (cand_bus.source),
-      .block (block_bus.account),
-      .vrr_ok(vrr_ok)
+  // The tracker build, whose RFM need also follows the VRR headroom
+  crn_act_account #(
+      .TRACKER_EN(1'b1)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg_bus.account),
+      .rank        (rank_bus.observer),
+      .act         (act_bus.sink),
+      .issue       (issue_bus.sink),
+      .cand        (cand_bus.source),
+      .block       (block_bus.account),
+      .vrr_ok      (vrr_ok),
+      .shadow_moved(shadow_moved)
   );
 
   // ---------------------------------------------------------------------------
@@ -86,12 +91,15 @@ module crn_account_tb;
   logic        [TOTAL_BANKS-1:0] blocked_q;
   logic        [TOTAL_BANKS-1:0] ceiling_seen;
   logic        [TOTAL_BANKS-1:0] vrr_ok_seen;
+  logic        [TOTAL_BANKS-1:0] vrr_ok_shown;
   int                            last_act           [TOTAL_BANKS];
 
   int                            storm_left;
   int                            storm_rank;
   int                            storm_bank;
   logic        [  NUM_RANKS-1:0] cfg_loaded;
+  logic        [  NUM_RANKS-1:0] cfg_loaded_q;
+  logic        [  NUM_RANKS-1:0] cfg_loaded_qq;
 
   logic                          req_valid;
   cmd_e                          req_cmd;
@@ -116,6 +124,10 @@ module crn_account_tb;
   int                            model_next         [TOTAL_BANKS];
   int                            imt_before         [  NUM_RANKS];
   int                            mmt_before         [  NUM_RANKS];
+  int                            shadow_before;
+  int                            rfm_threshold     [  NUM_RANKS];
+  bit                            vrr_ok_next        [TOTAL_BANKS];
+  bit                            vrr_ok_expect      [TOTAL_BANKS];
 
   // ---------------------------------------------------------------------------
   // Coverage tallies
@@ -136,6 +148,8 @@ module crn_account_tb;
   int                            hit_rfm_set;
   int                            hit_mmt_lowered;
   int                            hit_shadow_refused;
+  int                            hit_shadow_moved;
+  int                            hit_rfm_floor;
   int                            hit_hold_exit;
   int                            hit_reset_traffic;
   int                            hit_legal_act;
@@ -244,6 +258,8 @@ module crn_account_tb;
       state_left[r]   = pick(3, 40);
       from_disable[r] = 1'b0;
       imt_before[r]   = int'(RAA_IMT_RESET);
+      rfm_threshold[r] = (int'(RAA_IMT_RESET) < int'(RAA_MMT_RESET) - VRR_HEADROOM) ?
+          int'(RAA_IMT_RESET) : int'(RAA_MMT_RESET) - VRR_HEADROOM;
       mmt_before[r]   = int'(RAA_MMT_RESET);
       for (int i = 0; i < 4; i++) begin
         hot_bank[r][i] = pick(0, BANKS - 1);
@@ -253,10 +269,18 @@ module crn_account_tb;
       model_count[b] = int'(RAA_MMT_RESET);
       last_act[b]    = -TRK_ACT_SPACING;
     end
+    for (int b = 0; b < TOTAL_BANKS; b++) begin
+      vrr_ok_next[b]   = 1'b0;
+      vrr_ok_expect[b] = 1'b0;
+    end
     shadow_mmt      = RAA_MMT_RESET;
+    shadow_before   = int'(RAA_MMT_RESET);
     blocked_q       = '1;
     ceiling_seen    = '1;
     vrr_ok_seen     = '0;
+    vrr_ok_shown    = '0;
+    cfg_loaded_q    = '0;
+    cfg_loaded_qq   = '0;
     cand_valid_seen = '0;
     req_valid       = 1'b0;
     req_cmd         = CMD_REFAB;
@@ -317,7 +341,9 @@ module crn_account_tb;
   // A live rank loads only with no request of its own in the output register
   // or in the issue event, as a commit does at a round boundary.
   task automatic step_config();
-    cfg_loaded = '0;
+    cfg_loaded_qq = cfg_loaded_q;
+    cfg_loaded_q  = cfg_loaded;
+    cfg_loaded    = '0;
     if (chance(300)) begin
       shadow_mmt = chance(2) ? RAA_WIDTH'(RAA_LIMIT) : RAA_WIDTH'(pick(2, RAA_LIMIT));
     end
@@ -366,7 +392,10 @@ module crn_account_tb;
       hit_vrr_replaced++;
     end
 
-    // Load from last cycle's view, never for a rank that loads a new set
+    // Load from last cycle's view, never for a rank that loads a new set. A
+    // VRR loads two cycles after its candidate was shown, as through the
+    // arbiter's two stages, and only if the rank's set stayed the same since
+    // the eligibility check in the cycle before that.
     if (!req_valid && chance(3)) begin
       int kind;
       int r;
@@ -382,7 +411,7 @@ module crn_account_tb;
       end else if ((kind < 7) && (state[r] == RANK_ACTIVE)) begin
         int bank;
         bank = chance(4) ? pick(0, BANKS - 1) : hot_bank[r][pick(0, 3)];
-        if (vrr_ok_seen[r*BANKS+bank]) begin
+        if (vrr_ok_shown[r*BANKS+bank] && !cfg_loaded_q[r] && !cfg_loaded_qq[r]) begin
           req_valid = 1'b1;
           req_cmd   = CMD_VRR;
           req_rank  = RANK_WIDTH'(r);
@@ -420,7 +449,9 @@ module crn_account_tb;
       end
     end
 
-    hs = req_valid && ((req_cmd == CMD_VRR) ? chance(8) : chance(3));
+    // A VRR waits long enough for the ACTs behind its check to reach the
+    // reservation's block
+    hs = req_valid && ((req_cmd == CMD_VRR) ? chance(24) : chance(3));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -591,20 +622,35 @@ module crn_account_tb;
           end
         end
 
-        // Below the ceiling of the active set and of the shadow set
-        expect_vrr_ok = (model_count[b] + vrr + reserve + VRR_HEADROOM < mmt)
+        // Below the ceiling of the active set and of the shadow set, for
+        // the next cycle
+        expect_vrr_ok = !is_hold(state[r])
+                     && (model_count[b] + vrr + reserve + VRR_HEADROOM < mmt)
                      && (model_count[b] + vrr + reserve + VRR_HEADROOM < int'(shadow_mmt));
         if ((state[r] == RANK_ACTIVE) && !expect_vrr_ok
             && (model_count[b] + vrr + reserve + VRR_HEADROOM < mmt)) begin
           hit_shadow_refused++;
         end
-        if (vrr_ok[b] !== expect_vrr_ok) begin
-          fail($sformatf("vrr_ok of bank %0d: expected %0b, seen %0b", b, expect_vrr_ok, vrr_ok[b]
-               ));
+        vrr_ok_next[b] = expect_vrr_ok;
+        if (vrr_ok[b] !== vrr_ok_expect[b]) begin
+          fail($sformatf(
+               "vrr_ok of bank %0d: expected %0b, seen %0b", b, vrr_ok_expect[b], vrr_ok[b]));
         end
       end
 
       check_candidate(r);
+    end
+
+    if (shadow_moved !== (int'(shadow_mmt) != shadow_before)) begin
+      fail($sformatf(
+           "shadow_moved: shadow RAA_MMT %0d after %0d, seen %0b",
+           shadow_mmt,
+           shadow_before,
+           shadow_moved
+           ));
+    end
+    if (shadow_moved) begin
+      hit_shadow_moved++;
     end
   endtask
 
@@ -618,9 +664,15 @@ module crn_account_tb;
     bit                 one_set;
     class_e             expect_class;
 
+    // Tracker build: the lower of RAA_IMT and the count at which vrr_ok is
+    // low with no VRR in flight, both from two cycles back
     for (int bank = 0; bank < BANKS; bank++) begin
       at_ceiling[bank] = model_count[r*BANKS+bank] >= mmt_before[r];
-      needs_rfm[bank]  = (model_count[r*BANKS+bank] >= imt_before[r]) || at_ceiling[bank];
+      needs_rfm[bank]  = (model_count[r*BANKS+bank] >= rfm_threshold[r]) || at_ceiling[bank];
+      if ((state[r] == RANK_ACTIVE) && (model_count[r*BANKS+bank] >= rfm_threshold[r])
+          && (model_count[r*BANKS+bank] < imt_before[r])) begin
+        hit_rfm_floor++;
+      end
     end
     all_bank     = rank_cfg[r].rfm_all_bank && !rank_cfg[r].ref_per_bank;
     expect_valid = (state[r] == RANK_ACTIVE) && (|needs_rfm);
@@ -678,7 +730,8 @@ module crn_account_tb;
   // Registered views taken at the end of the cycle
   task automatic sample_outputs();
     ceiling_seen = block_bus.ceiling_next;
-    vrr_ok_seen  = vrr_ok;
+    vrr_ok_shown = vrr_ok_seen;
+    vrr_ok_seen  = vrr_ok & {TOTAL_BANKS{!shadow_moved}};
     for (int r = 0; r < NUM_RANKS; r++) begin
       cand_valid_seen[r] = cand_bus.valid[r];
       cand_cmd_seen[r]   = cand_bus.cmd[r];
@@ -689,8 +742,16 @@ module crn_account_tb;
   // Model registers at the clock edge
   task automatic advance_model();
     for (int b = 0; b < TOTAL_BANKS; b++) begin
-      model_count[b] = model_next[b];
+      model_count[b]   = model_next[b];
+      vrr_ok_expect[b] = vrr_ok_next[b];
     end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      int floor_mmt;
+      floor_mmt = (mmt_before[r] < shadow_before) ? mmt_before[r] : shadow_before;
+      floor_mmt = (floor_mmt > VRR_HEADROOM) ? floor_mmt - VRR_HEADROOM : 0;
+      rfm_threshold[r] = (imt_before[r] < floor_mmt) ? imt_before[r] : floor_mmt;
+    end
+    shadow_before = int'(shadow_mmt);
     for (int r = 0; r < NUM_RANKS; r++) begin
       imt_before[r] = int'(rank_cfg[r].raa_imt);
       mmt_before[r] = int'(rank_cfg[r].raa_mmt);
@@ -736,11 +797,15 @@ module crn_account_tb;
   // ---------------------------------------------------------------------------
   // A commit may load the shadow set between the eligibility check and the
   // output register. Rank 1 leaves OPENING with every count held at 546 and
-  // an active RAA_MMT of 770. A VRR to bank 13 is eligible only while
-  // 546 + 1 is below the shadow RAA_MMT as well.
+  // an active RAA_MMT of 770. A VRR to bank 13 is eligible in the next cycle
+  // only while 546 + 3 is below the shadow RAA_MMT as well.
   localparam int SHADOW_RANK = 1;
   localparam int SHADOW_BANK = 13;
   localparam int HELD_COUNT = 546;
+
+  int          shadow_prior_mmt;
+  int          shadow_prior_shadow;
+  rank_state_e shadow_prior_state;
 
   task automatic shadow_step(input int active_mmt, input int shadow, input rank_state_e rank_state);
     int b;
@@ -760,32 +825,39 @@ module crn_account_tb;
     check_cycle();
     sample_outputs();
 
+    // vrr_ok follows the values of the step before
     b = SHADOW_RANK * BANKS + SHADOW_BANK;
-    if (rank_state == RANK_ACTIVE) begin
-      expect_ok = (HELD_COUNT + VRR_HEADROOM < active_mmt) && (HELD_COUNT + VRR_HEADROOM < shadow);
-      if (vrr_ok[b] !== expect_ok) begin
-        fail($sformatf(
-             "shadow case, RAA_MMT %0d, shadow %0d: vrr_ok expected %0b, seen %0b",
-             active_mmt,
-             shadow,
-             expect_ok,
-             vrr_ok[b]
-             ));
-      end
+    expect_ok = !is_hold(shadow_prior_state)
+             && (HELD_COUNT + VRR_HEADROOM < shadow_prior_mmt)
+             && (HELD_COUNT + VRR_HEADROOM < shadow_prior_shadow);
+    if (vrr_ok[b] !== expect_ok) begin
+      fail($sformatf(
+           "shadow case, RAA_MMT %0d, shadow %0d: vrr_ok expected %0b, seen %0b",
+           shadow_prior_mmt,
+           shadow_prior_shadow,
+           expect_ok,
+           vrr_ok[b]
+           ));
     end
+    shadow_prior_mmt    = active_mmt;
+    shadow_prior_shadow = shadow;
+    shadow_prior_state  = rank_state;
   endtask
 
   task automatic run_shadow_vrr();
     rank_cfg[SHADOW_RANK].raa_imt = RAA_WIDTH'(20);
+    shadow_prior_mmt    = int'(RAA_MMT_RESET);
+    shadow_prior_shadow = int'(RAA_MMT_RESET);
+    shadow_prior_state  = RANK_DISABLED;
     shadow_step(HELD_COUNT, 900, RANK_OPENING);
     shadow_step(HELD_COUNT, 900, RANK_OPENING);
-    shadow_step(770, 546, RANK_ACTIVE);
-    shadow_step(770, 547, RANK_ACTIVE);
-    shadow_step(770, 548, RANK_ACTIVE);
+    shadow_step(770, 549, RANK_ACTIVE);
+    shadow_step(770, 550, RANK_ACTIVE);
     shadow_step(770, 1023, RANK_ACTIVE);
-    shadow_step(547, 1023, RANK_ACTIVE);
-    shadow_step(548, 548, RANK_ACTIVE);
-    shadow_step(548, 35, RANK_ACTIVE);
+    shadow_step(549, 1023, RANK_ACTIVE);
+    shadow_step(550, 550, RANK_ACTIVE);
+    shadow_step(550, 35, RANK_ACTIVE);
+    shadow_step(550, 35, RANK_ACTIVE);
     if (int'(u_dut.count_q[SHADOW_RANK*BANKS+SHADOW_BANK]) != HELD_COUNT) begin
       fail($sformatf(
            "shadow case: count expected %0d, seen %0d",
@@ -902,6 +974,8 @@ module crn_account_tb;
     need("RFMsb candidate", hit_rfm_set);
     need("RAA_MMT lowered", hit_mmt_lowered);
     need("VRR refused by shadow", hit_shadow_refused);
+    need("shadow RAA_MMT moved", hit_shadow_moved);
+    need("RFM below RAA_IMT", hit_rfm_floor);
     need("hold released", hit_hold_exit);
     need("reset under traffic", hit_reset_traffic);
     if (errors == 0) begin
