@@ -56,15 +56,67 @@ of the base run, which is laid out whole.
 
 A path that crosses from the base logic into a tracker unit is timed at the
 unit's ports, where the constraints give the outside logic 30 % of the period
-(625 ps). Most of these inputs come straight from registers: the ACT lanes,
-and the issued command of the arbiter through a decode of its rank and bank.
-The exception is ``vrr_ok``, which the accounting unit forms from a bank's
-count, the pending VRRs and RAA_MMT with an add and a compare. Its arrival in
-the full design has not been measured, and the worst path of the full tracker
-build in ``make synth`` is exactly this crossing, from RAA_MMT through
-``vrr_ok`` to the candidate row of the VRR generator. For that path the unit
-run is not a bound, and the synthesis estimate of the full build is the only
-figure.
+(625 ps). The table below gives what drives each input of the two units in the
+tracker build, from the RTL.
+
+==================================  =========  ================================================
+Input                               Unit       Driven in the tracker build by
+==================================  =========  ================================================
+``trk_en``, ``trk_period``,         both       active configuration register, directly
+``blast_radius``, ``row_max``
+``lane_valid``, ``lane_rank``,      trk_pipe   lane registers of the tracker, directly
+``lane_bank``, ``lane_row``
+``vrr_row``                         trk_pipe   issue event register of the arbiter, directly
+``vrr_ok``                          vrr_gen    eligibility register of the accounting unit,
+                                               directly
+``cand_held``                       vrr_gen    source flags of the arbiter's output register,
+                                               directly
+``mit_bank``, ``mit_row``,          vrr_gen    stage registers of the table pipeline, directly
+``hold_bank``
+``vrr_valid``                       both       issue event registers of the arbiter (valid,
+                                               command, rank) through a compare
+``vrr_bank``                        both       issue event bank mask of the arbiter through a
+                                               32-to-5 encoder
+``active``                          vrr_gen    rank state register of the credit timer through
+                                               a compare
+``mit_valid``, ``hold_set``         vrr_gen    write enable of the table pipeline, its stage
+                                               registers through its cancel logic
+``vrr_room``                        vrr_gen    queue count register of the table pipeline
+                                               through a compare
+``pending``                         trk_pipe   victim generator, the OR of each bank's victims
+                                               left after the issued VRR
+==================================  =========  ================================================
+
+``vrr_ok`` leaves the accounting unit from a register since the eligibility
+check moved one cycle ahead (section 5.4 of the interface specification), so
+the worst path of the full tracker build no longer crosses it. The last six
+rows are not driven directly by a register. Their arrival at the unit pin in
+the synthesis of the full build has not been measured. Synthesis flattens the
+tracker, so no net of its netlist marks a unit pin, and keeping a unit whole
+in a trial on a small design did not let its pins be named in a timing
+report. Their 625 ps input delay in the unit runs is therefore not justified
+by a measurement. Every such crossing is a path of the full tracker build,
+which ``make synth-tracker`` times whole at the slow corner, and that is the
+only figure for them.
+
+The figures of both builds synthesized whole at the slow corner are given
+below, as measured by ``make synth-base`` and ``make synth-tracker``. The
+ideal-clock slack times the netlist as written, before any repair, and the
+estimate is synthesis's estimate of the layout after repair.
+
+=======  =======  ==============  ==========  ===================================================
+Build    Cells    Ideal clock     Estimate    Worst path, ideal clock
+=======  =======  ==============  ==========  ===================================================
+base     38,420   +45.5 ps        +11.6 ps    issue event bank mask of the arbiter to the
+                                              blocked mask register of the guard
+tracker  117,072  -22.7 ps        +6.4 ps     register-file macro read of the table pipeline
+                                              to its stage-2 maximum register
+=======  =======  ==============  ==========  ===================================================
+
+The tracker build misses the clock before repair by 22.7 ps on a path inside
+the table pipeline, and meets it with the estimate after repair. The path
+from ``vrr_ok`` into the VRR generator is no longer among its worst 20
+endpoints.
 
 Two further effects of a full layout are not covered by the unit runs: wires
 between the units, which are longer in one large floorplan, and the routing
@@ -83,8 +135,13 @@ Run         Cells   Area (um2)  WC setup     WC hold     BC setup     BC hold   
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 base        43,015  5,482.5     +355.0 ps    +65.5 ps    +605.8 ps    +26.7 ps    0         0
 trk_pipe    13,224  2,951.2     +180.6 ps    +57.8 ps    +528.3 ps    +25.2 ps    0         0
-vrr_gen     5,552   728.0       +57.1 ps     +59.4 ps    +460.9 ps    +15.9 ps    0         0
+vrr_gen     6,167   794.0       +156.3 ps    +65.9 ps    +542.6 ps    +20.2 ps    0         0
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
+
+The vrr_gen row was measured on the current RTL by ``make pnr-layout-vrr_gen``
+and its netlist proved equal by ``make pnr-eq-vrr_gen``. The base and trk_pipe
+rows come from the previous RTL and have not been repeated since the changes
+to the accounting unit and the VRR generator of section 2.
 
 Each routed netlist was proved equal to the RTL of its top. The table pipeline
 holds 13 register-file macros, which are compared at their pins.
@@ -108,8 +165,14 @@ Target           Check                                                          
 =========
 
 The unit runs of the tracker stand for the full tracker build only as far as
-section 2 says. The FF libraries of the BC corner lack one timing group of
-the XOR and XNOR cells that the SS libraries have, so these arcs are left
-untimed at BC. The register-file macro has one Liberty model, which is used
-at both corners. The gate-level checks run without timing (no specify
-blocks) on the platform's typical-corner cell models.
+section 2 says. The XOR2 and XNOR2 cells (drive strengths xp5, x1 and x2) and
+the SN output of HAxp5 differ in their timing groups between the corners. At
+the WC corner (SS libraries) each input has two conditional groups to the
+output, one positive-unate and one negative-unate. The BC corner (FF
+libraries) has the same two and in addition one unconditional non-unate group
+per input. So the BC corner has one group more per input, and every arc from
+an input to the output of these cells has a table at both corners: no arc is
+left untimed at either corner by the difference. The register-file macro has
+one Liberty model, which is used at both corners. The gate-level checks run
+without timing (no specify blocks) on the platform's typical-corner cell
+models.
