@@ -23,15 +23,41 @@ LINT_WAIVERS=${LINT_WAIVERS:-rtl/lint_waivers.vlt}
 TB_CONTROLS=${TB_CONTROLS:-dv/tb/crn_tb.vlt}
 TB_MAKE=${TB_MAKE:-dv/tb/crn_tb_opt.mk}
 JOBS=${JOBS:-$(nproc)}
-TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
+
+# A run's limit is processor time, which a machine with fewer cores than jobs
+# does not stretch. The wall-clock limit, four times longer, only ends a run
+# that waits on nothing.
+TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+TEST_WALL_LIMIT=$((TEST_TIMEOUT * 4))
 TB_TOP=crn_tb
 
 # COVERAGE=1 builds with line, branch and cover-point coverage, and each run
 # writes its own data file next to its log
 COVERAGE=${COVERAGE:-0}
+COVERAGE_CONTROLS=${COVERAGE_CONTROLS:-dv/coverage/coverage.vlt}
 COVERAGE_FLAGS=()
-[[ $COVERAGE == 1 ]] && COVERAGE_FLAGS=(--coverage-line --coverage-user)
+[[ $COVERAGE == 1 ]] && COVERAGE_FLAGS=(--coverage-line --coverage-user "$COVERAGE_CONTROLS")
+
+# One compiler cache for every build of a run, the mutant copies included. It
+# keeps each object under a hash of its preprocessed source and options, so a
+# build takes from it every object that an earlier build compiled the same,
+# the Verilator run-time library above all.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$ROOT/build/ccache}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
+# One compiler cache for every build of a run, the mutant copies included. It
+# keeps each object under a hash of its preprocessed source and options, so a
+# build takes from it every object that an earlier build compiled the same,
+# the Verilator run-time library above all.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$ROOT/build/ccache}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 ERROR_PATTERN='^(\[[0-9]+\] )?(%Error|%Fatal|ERROR|FATAL|Error:|Fatal:)'
 RESULT_PATTERN='^TEST [^ ]+ (PASSED|FAILED)'
@@ -102,8 +128,9 @@ run_one() {
   fi
 
   start=$EPOCHREALTIME
-  timeout -k 10 "$TEST_TIMEOUT" "${BACKEND[@]}" run "$dir" "$test" "$seed" \
-    < /dev/null > "$log" 2>&1
+  timeout -k 10 "$TEST_WALL_LIMIT" bash -c \
+    'ulimit -c 0 && ulimit -S -t "$0" && ulimit -H -t $(($0 + 10)) && exec "$@"' \
+    "$TEST_TIMEOUT" "${BACKEND[@]}" run "$dir" "$test" "$seed" < /dev/null > "$log" 2>&1
   rc=$?
   end=$EPOCHREALTIME
 
@@ -116,8 +143,10 @@ run_one() {
   result_count=$(grep -cE "$RESULT_PATTERN" "$log")
 
   status=FAIL
-  if [[ $rc -eq 124 || $rc -eq 137 ]]; then
-    reason="timed out after ${TEST_TIMEOUT} s"
+  if [[ $rc -eq 152 ]]; then
+    reason="timed out after ${TEST_TIMEOUT} s of processor time"
+  elif [[ $rc -eq 124 || $rc -eq 137 ]]; then
+    reason="timed out after ${TEST_TIMEOUT} s of processor time or ${TEST_WALL_LIMIT} s"
   elif [[ -n $errors ]]; then
     reason="error: $errors"
   elif [[ $result_count -eq 0 ]]; then
