@@ -76,9 +76,14 @@ module crn_tb_model
   int          last_forced     [     RANKS];
   int          last_settling   [     RANKS];
   int          last_load       [     RANKS];
+  bit          start_pend      [     RANKS];
+  int          start_hs        [     RANKS];
+  int          commit_load     [     RANKS];
   int          last_ceiling    [     RANKS] [SETS];
   int          mmt_prev        [     RANKS];
   logic        late_q;
+  bit          over_q          [     RANKS];
+  bit          over_now        [     RANKS];
   logic [31:0] late_cap_q;
   int          last_err_event;
   int          max_owed        [     RANKS];
@@ -146,13 +151,20 @@ module crn_tb_model
   // Balance, ages and round as the registers would show them in this cycle
   function automatic bit forced_now(input int r);
     if (!credit_state(state[r])) return 1'b0;
+    if (start_pend[r]) return 1'b1;
     if (owed[r] >= active[r].force_level) return 1'b1;
     if (max_age_of(r) >= active[r].force_level + 4) return 1'b1;
     if (state[r] == S_SETTLING) begin
       if (owed[r] > 0) return 1'b1;
-      if ((active[r].ref_per_bank != 0) && (round_done[r] != 4'b0)) return 1'b1;
+      if (round_done[r] != 4'b0) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Per-bank balance below which a due REFsb waits for a set with nothing
+  // pending (section 6.3)
+  function automatic int due_level(input int r);
+    return (active[r].force_level - 4 > 1) ? active[r].force_level - 4 : 1;
   endfunction
 
   function automatic bit quiet_credit(input int r, input int s, input bit earn_now);
@@ -192,6 +204,9 @@ module crn_tb_model
       sr_aborts[r]    = 0;
       active_since[r] = 0;
       m_earned[r]     = 0;
+      start_pend[r]   = 1'b0;
+      start_hs[r]     = -100;
+      commit_load[r]  = -100;
     end
     for (int b = 0; b < FLAT_BANKS; b++) last_act[b] = -1000;
   end
@@ -254,6 +269,7 @@ module crn_tb_model
       sr_d2       <= '0;
       urgent_wait <= 0;
       late_q      <= 1'b0;
+      for (int r = 0; r < RANKS; r++) over_q[r] <= 1'b0;
       act_raised_q <= '0;
       read_active <= 1'b0;
       sweep_read  <= 1'b0;
@@ -283,6 +299,8 @@ module crn_tb_model
         last_forced[r]      <= -100;
         last_settling[r]    <= -100;
         last_load[r]        <= cycle;
+        start_pend[r]       <= 1'b0;
+        commit_load[r]      <= -100;
         for (int st = 0; st < SETS; st++) begin
           age[r][st]          <= 0;
           last_ceiling[r][st] <= -100;
@@ -479,6 +497,7 @@ module crn_tb_model
               acc[r] <= 0;
               round_done[r] <= '0;
               slots_since_exit[r] <= 0;
+              start_pend[r] <= 1'b1;
               for (int st = 0; st < SETS; st++) age[r][st] <= active[r].force_level + 4;
             end else open_left[r] <= open_left[r] - 1;
           end
@@ -519,6 +538,10 @@ module crn_tb_model
         endcase
         state[r]      <= state_n[r];
         prev_state[r] <= state[r];
+        if ((state_n[r] == S_DISABLED) || (state_n[r] == S_OPENING)) begin
+          round_done[r] <= '0;
+          start_pend[r] <= 1'b0;
+        end
         if (state_n[r] != S_DISABLED) fresh[r] <= 1'b0;
         if (state_n[r] != state[r]) last_state_chg[r] <= cycle;
 
@@ -549,6 +572,7 @@ module crn_tb_model
             active[r]    <= shadow;
             pend[r]      <= 1'b0;
             last_load[r] <= cycle;
+            commit_load[r] <= cycle;
           end else begin
             pend[r] <= 1'b1;
             if (!pend[r]) last_load[r] <= cycle;
@@ -567,6 +591,10 @@ module crn_tb_model
         rr = int'(req_rank);
         w  = cmd_window(active[rr], int'(req_cmd));
         last_hs[rr] <= cycle;
+        if (int'(req_cmd) == C_REFAB) begin
+          start_pend[rr] <= 1'b0;
+          if (start_pend[rr]) start_hs[rr] <= cycle;
+        end
         if (cycle + w > win_end_rank[rr]) win_end_rank[rr] <= cycle + w;
         if (cmd_is_ref(int'(req_cmd))) ref_cnt[rr] <= ref_cnt[rr] + 1;
         if (cmd_is_rfm(int'(req_cmd))) rfm_cnt[rr] <= rfm_cnt[rr] + 1;
@@ -670,10 +698,17 @@ module crn_tb_model
       for (int l = 0; l < LANES; l++) begin
         if (act_valid[l]) last_act[int'(act_rank[l])*BANKS+int'(act_bank[l])] <= cycle;
       end
-      for (int r = 0; r < RANKS; r++) begin
-        if (credit_state(state[r]) && ((owed_n[r] > 4 * active[r].postpone_max))) begin
+      // LATE_REFRESH in the first cycle in which the balance or an age is
+      // above the limit of the set active in that cycle (section 6.2), the
+      // lowest-numbered rank captured
+      for (int r = RANKS - 1; r >= 0; r--) begin
+        over_now[r] = credit_state(state[r]) && ((owed[r] > 4 * active[r].postpone_max) ||
+                                                 (max_age_of(r) > 4 * (active[r].postpone_max + 1)));
+        if (over_now[r] && !over_q[r]) begin
           raised[E_LATE_REFRESH] = 1'b1;
+          if (!err[E_LATE_REFRESH] || clr[E_LATE_REFRESH]) cap_n[E_LATE_REFRESH] = {7'b0, 2'(r), 23'b0};
         end
+        over_q[r] <= over_now[r];
       end
       // Raised in the cycle after the last urgent cycle that allowed a handshake
       late_q     <= req_valid && req_urgent && !hs && (urgent_wait + 1 >= URGENT_MAX);

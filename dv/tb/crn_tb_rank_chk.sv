@@ -53,6 +53,30 @@ module crn_tb_rank_chk
   logic [FLAT_BANKS-1:0] any_blocked_q;
   bit                    pb_check_q      [     RANKS];
 
+  // Last handshake of each rank, read by the tests
+  int                    last_hs_cycle   [     RANKS];
+  int                    last_ref_hs     [     RANKS];
+  int                    last_hs_cmd     [     RANKS];
+
+  // ---------------------------------------------------------------------------
+  // Recent pending masks, balances and rounds for the per-bank set choice
+  // ---------------------------------------------------------------------------
+  // The specification fixes the sampling of pending_banks by the sequencer
+  // (section 6.4) but not the cycles from candidate to port, so a new REFsb
+  // passes if its set fits the rule in one of cycles c - CHOICE_FROM to c -
+  // CHOICE_TO before its first cycle c at the port. A rank forced since its
+  // last refresh may keep the set it locked then, so its next REFsb is not
+  // checked.
+  localparam int CHOICE_DEPTH = 8;
+  localparam int CHOICE_FROM = 7;
+  localparam int CHOICE_TO = 2;
+  logic [FLAT_BANKS-1:0] pend_hist       [CHOICE_DEPTH];
+  int                    owed_hist       [CHOICE_DEPTH] [RANKS];
+  logic [           3:0] round_hist      [CHOICE_DEPTH] [RANKS];
+  int                    age_hist        [CHOICE_DEPTH] [RANKS] [SETS];
+  int                    n_choice_checked;
+  int                    n_choice_clean;
+
   // ---------------------------------------------------------------------------
   // Handshake log
   // ---------------------------------------------------------------------------
@@ -103,6 +127,36 @@ module crn_tb_rank_chk
     return 1'b1;
   endfunction
 
+  // Pending banks of a set in the mask of k cycles ago
+  function automatic int set_pending(input int k, input int rank, input int set);
+    int n;
+    n = 0;
+    for (int g = 0; g < BANKS / SETS; g++) n += int'(pend_hist[k-1][rank*BANKS+g*SETS+set]);
+    return n;
+  endfunction
+
+  // A class 0 or 1 REFsb of cycle c - k: a set not done, the oldest one
+  // when an age is at FORCE_LEVEL, else one with no pending bank below
+  // DUE_LEVEL and one with the fewest pending banks at or above it
+  function automatic bit choice_fits(input int k, input int rank, input int set);
+    int fewest;
+    int oldest;
+    logic [3:0] open_sets;
+    open_sets = ~round_hist[k-1][rank];
+    if (!open_sets[set]) return 1'b0;
+    oldest = 0;
+    for (int q = 0; q < SETS; q++) begin
+      if (open_sets[q] && (age_hist[k-1][rank][q] > oldest)) oldest = age_hist[k-1][rank][q];
+    end
+    if (oldest >= crn_tb.u_model.active[rank].force_level) return age_hist[k-1][rank][set] == oldest;
+    if (owed_hist[k-1][rank] < crn_tb.u_model.due_level(rank)) return set_pending(k, rank, set) == 0;
+    fewest = BANKS;
+    for (int q = 0; q < SETS; q++) begin
+      if (open_sets[q] && (set_pending(k, rank, q) < fewest)) fewest = set_pending(k, rank, q);
+    end
+    return set_pending(k, rank, set) == fewest;
+  endfunction
+
   task automatic do_fail(input string msg);
     crn_tb.fail({"rank checker: ", msg});
   endtask
@@ -135,6 +189,16 @@ module crn_tb_rank_chk
 
   initial begin
     check_closed      = 1'b1;
+    n_choice_checked  = 0;
+    n_choice_clean    = 0;
+    for (int k = 0; k < CHOICE_DEPTH; k++) begin
+      pend_hist[k] = '0;
+      for (int q = 0; q < RANKS; q++) begin
+        owed_hist[k][q]  = 0;
+        round_hist[k][q] = '0;
+        for (int st = 0; st < SETS; st++) age_hist[k][q][st] = 0;
+      end
+    end
     n_replaced        = 0;
     n_back_to_back    = 0;
     n_forced_then_rfm = 0;
@@ -160,6 +224,9 @@ module crn_tb_rank_chk
       round_done[r]  = '0;
       refab_end[r]   = 0;
       pb_check_q[r]  = 1'b0;
+      last_ref_hs[r]   = -100;
+      last_hs_cycle[r] = -100;
+      last_hs_cmd[r]   = -1;
       n_refab[r]     = 0;
       n_refsb[r]     = 0;
       n_rfmab[r]     = 0;
@@ -188,6 +255,7 @@ module crn_tb_rank_chk
   int                    t_bank;
   int                    t_rank;
   int                    t_count;
+  bit                    t_new;
 
   always @(posedge clk) begin : step
 
@@ -289,9 +357,29 @@ module crn_tb_rank_chk
                   ));
         end
       end
+      // No REF or RFM of a rank is loaded in its commit's load cycle or the
+      // next (section 8.1), and a start refresh is a REFab in either mode
+      // (section 7.2)
+      t_new = !(wait_q && (req_cmd == cmd_q) && (req_rank == rank_q) && (req_banks == banks_q));
+      if (t_new) begin
+        if ((cmd_is_ref(cmd) || cmd_is_rfm(cmd)) &&
+            ((crn_tb.u_model.commit_load[r] == cycle - 1) ||
+             (crn_tb.u_model.commit_load[r] == cycle - 2))) begin
+          do_fail($sformatf("%s of rank %0d loaded in the cycle of its commit load (%0d) or the next",
+                            cmd_name(cmd), r, crn_tb.u_model.commit_load[r]));
+        end
+      end
+      if (crn_tb.u_model.start_pend[r]) begin
+        if (cmd == C_REFSB) do_fail($sformatf("REFsb presented to rank %0d before its start REFab", r));
+        else if (cmd != C_REFAB) begin
+          do_fail($sformatf(
+                  "%s presented to rank %0d before its start REFab", cmd_name(cmd), r));
+        end else if (!req_urgent) do_fail($sformatf("start REFab of rank %0d not urgent", r));
+      end
       if (crn_tb.u_model.active[r].ref_per_bank != 0) begin
         if (cmd == C_RFMAB) do_fail($sformatf("RFMab presented to per-bank rank %0d", r));
-        if (cmd == C_REFAB) do_fail($sformatf("REFab presented to per-bank rank %0d", r));
+        if ((cmd == C_REFAB) && !crn_tb.u_model.start_pend[r])
+          do_fail($sformatf("REFab presented to per-bank rank %0d", r));
         if ((cmd == C_REFSB) || (cmd == C_RFMSB)) begin
           for (int b = 0; b < BANKS; b++) begin
             if (!req_banks[b] && win_open(r * BANKS + b) && (win_kind[r*BANKS+b] != C_VRR)) begin
@@ -309,7 +397,30 @@ module crn_tb_rank_chk
             end
           end
         end
-      end else if (cmd == C_REFSB) do_fail($sformatf("REFsb presented to all-bank rank %0d", r));
+      end else if (cmd == C_REFSB)
+        do_fail($sformatf("REFsb presented to all-bank rank %0d", r));
+
+      // Set choice of a new class 0 or 1 REFsb (section 6.4)
+      if ((cmd == C_REFSB) && !req_urgent && !wait_q &&
+          (crn_tb.u_model.active[r].ref_per_bank != 0) &&
+          (crn_tb.u_model.last_forced[r] <= last_ref_hs[r])) begin
+        t_set = 0;
+        for (int k = 0; k < SETS; k++) if (req_banks[k]) t_set = k;
+        t_ok = 1'b0;
+        for (int k = CHOICE_TO; k <= CHOICE_FROM; k++) if (choice_fits(k, r, t_set)) t_ok = 1'b1;
+        n_choice_checked <= n_choice_checked + 1;
+        if (set_pending(CHOICE_TO, r, t_set) == 0) n_choice_clean <= n_choice_clean + 1;
+        if (!t_ok) begin
+          do_fail($sformatf(
+                  "REFsb set %0d of rank %0d (owed %0d, DUE_LEVEL %0d, round %b) has %0d pending banks; two cycles earlier pending per set %0d %0d %0d %0d, ages %0d %0d %0d %0d",
+                  t_set, r, owed_hist[CHOICE_TO-1][r], crn_tb.u_model.due_level(r),
+                  round_hist[CHOICE_TO-1][r], set_pending(CHOICE_TO, r, t_set),
+                  set_pending(CHOICE_TO, r, 0), set_pending(CHOICE_TO, r, 1),
+                  set_pending(CHOICE_TO, r, 2), set_pending(CHOICE_TO, r, 3),
+                  age_hist[CHOICE_TO-1][r][0], age_hist[CHOICE_TO-1][r][1],
+                  age_hist[CHOICE_TO-1][r][2], age_hist[CHOICE_TO-1][r][3]));
+        end
+      end
 
       // Urgency only when earned
       if (req_urgent && !(wait_q && urgent_q)) begin
@@ -358,6 +469,9 @@ module crn_tb_rank_chk
           req_urgent
       );
       log_ptr = (log_ptr + 1) % LOG_DEPTH;
+      last_hs_cycle[r] <= cycle;
+      if (cmd_is_ref(cmd)) last_ref_hs[r] <= cycle;
+      last_hs_cmd[r]   <= cmd;
       if (hs_q) n_back_to_back <= n_back_to_back + 1;
       if (hs_urgent_ref_q && cmd_is_rfm(cmd)) n_forced_then_rfm <= n_forced_then_rfm + 1;
       if (req_urgent) n_urgent_hs[r] <= n_urgent_hs[r] + 1;
@@ -503,9 +617,26 @@ module crn_tb_rank_chk
               "%0d banks of ACTIVE per-bank rank %0d blocked in cycle %0d", t_count, k, cycle - 1));
         end
       end
+      // A start REFab drains all 32 banks of a per-bank rank until its window
+      // takes over (section 4.3)
       pb_check_q[k] <= rst_n && (crn_tb.u_model.state[k] == S_ACTIVE) &&
           (crn_tb.u_model.active[k].ref_per_bank != 0) &&
-          (crn_tb.u_model.last_state_chg[k] < cycle - 3);
+          (crn_tb.u_model.last_state_chg[k] < cycle - 3) && !crn_tb.u_model.start_pend[k] &&
+          (crn_tb.u_model.start_hs[k] < cycle - 2);
+    end
+    for (int k = CHOICE_DEPTH - 1; k > 0; k--) begin
+      pend_hist[k] <= pend_hist[k-1];
+      for (int q = 0; q < RANKS; q++) begin
+        owed_hist[k][q]  <= owed_hist[k-1][q];
+        round_hist[k][q] <= round_hist[k-1][q];
+        for (int st = 0; st < SETS; st++) age_hist[k][q][st] <= age_hist[k-1][q][st];
+      end
+    end
+    pend_hist[0] <= crn_tb.pending_banks;
+    for (int q = 0; q < RANKS; q++) begin
+      owed_hist[0][q]  <= crn_tb.u_model.owed[q];
+      round_hist[0][q] <= crn_tb.u_model.round_done[q];
+      for (int st = 0; st < SETS; st++) age_hist[0][q][st] <= crn_tb.u_model.age[q][st];
     end
     soft_blocked_q <= soft_now;
     any_blocked_q  <= any_now;
