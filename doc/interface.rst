@@ -390,9 +390,29 @@ PULLIN_MAX is at least 1 because a forced REFab or a settling round can take
 ``owed`` from 1 down to -3.
 
 If ``owed`` passes its upper limit or an age passes the gap limit, counting
-goes on (credit is never lost) and LATE_REFRESH is raised for the rank. With a
-scheduler that keeps the port rules and a legal configuration this never
-happens.
+goes on (credit is never lost) and LATE_REFRESH is raised for the rank. It is
+raised in the first cycle in which the balance or an age of that cycle is above
+the limit of the rank's active set in that cycle, and it shows in ERR_STATUS
+from the next cycle (section 9). It is raised again only after the rank has
+been within its limits. With a scheduler that keeps the port rules and a legal
+configuration this happens only after a commit that lowers POSTPONE_MAX below
+the balance or an age of a rank.
+
+Such a commit loads into the rank in a cycle *L* under the rules of section
+8.1, for example while the output register holds a waiting request of another
+rank. The limits and the candidate classes of the new set apply from cycle *L*
++ 1. Because FORCE_LEVEL is at most 4 * POSTPONE_MAX - 4, a balance above the
+new limit is also above the new FORCE_LEVEL, and an age above the new gap limit
+is above FORCE_LEVEL + 4. The rank's refresh candidate is therefore class 3
+from cycle *L* + 1, and it is loaded into the output register from cycle *L* +
+2 on (section 8.1). It is a REFab in all-bank mode, and in per-bank mode the
+REFsb of the set with the largest age, because the round is empty at the load.
+LATE_REFRESH is raised in cycle *L* + 1, shows in ERR_STATUS from cycle *L* + 2
+and on ``irq`` from cycle *L* + 3 when enabled. The forced refresh replaces a
+waiting class 0 or class 1 request of any rank (section 6.5) and stays forced
+until the balance is below the new FORCE_LEVEL and every age below FORCE_LEVEL
++ 4. A commit that lowers POSTPONE_MAX without passing the balance or an age
+raises no error.
 
 6.3 Deadline classes
 --------------------
