@@ -95,7 +95,8 @@ R6    A VRR waits at the port while an ACT takes its bank to the     high      A
 
 The following cases were found after the RTL was written, by the accounting
 proof (L1), by reasoning over section 11.8 (L2), by the tracker-build tests
-(L3) and by the reset test on the tracker build (L4). The fix of L1 rests
+(L3), by the reset test on the tracker build (L4) and by the review of the
+eligibility check moved a cycle ahead (L5). The fix of L1 rests
 on the register access rules of the interface specification (section 8.1).
 
 ====  =============================================================  ========  =================================================================  ===========================================
@@ -114,4 +115,9 @@ L3    A commit clears TRK_EN in cycle L. The arbiter's second stage  medium    T
 L4    Per-bank mode, the engine alone is reset in mid-round. It      high      None yet. Proposed: the first refresh after the conservative       tracker reset_traffic 2 and
       starts an empty round while the DRAM's round still holds the             start in per-bank mode is a REFab, which completes the DRAM's      cov_rfm_rates 1, both known issues
       sets refreshed before the reset, and repeats one of them.                round. Open.
+L5    Tracker build with vrr_ok checked a cycle ahead and three of   high      In the tracker build a bank also needs RFM from the lower of the   account_random (RFM below RAA_IMT),
+      headroom. RAA_IMT = 63, RAA_MMT = 65, REF_DEC = 0. A held                two RAA_MMTs less 3, the count from which vrr_ok is low with       accounting SVA
+      bank at count 62 has neither vrr_ok (62 + 3 is not below 65)             nothing in flight (section 5.3). With RFM_DEC and REF_DEC both 0
+      nor an RFM request (62 is below RAA_IMT), so it stays                    a bank can still stay at its count.
+      blocked.
 ====  =============================================================  ========  =================================================================  ===========================================
