@@ -107,16 +107,19 @@ estimate is synthesis's estimate of the layout after repair.
 =======  =======  ==============  ==========  ===================================================
 Build    Cells    Ideal clock     Estimate    Worst path, ideal clock
 =======  =======  ==============  ==========  ===================================================
-base     38,420   +45.5 ps        +11.6 ps    issue event bank mask of the arbiter to the
-                                              blocked mask register of the guard
-tracker  117,072  -22.7 ps        +6.4 ps     register-file macro read of the table pipeline
-                                              to its stage-2 maximum register
+base     38,904   -43.1 ps        +7.8 ps     active configuration register to the owed-credit
+                                              register of a credit timer
+tracker  119,685  -80.7 ps        +42.2 ps    issue event bank mask of the arbiter through the
+                                              VRR generator's bank choice to its candidate row
 =======  =======  ==============  ==========  ===================================================
 
-The tracker build misses the clock before repair by 22.7 ps on a path inside
-the table pipeline, and meets it with the estimate after repair. The path
-from ``vrr_ok`` into the VRR generator is no longer among its worst 20
-endpoints.
+Both builds meet the clock with the estimate after repair and miss it before
+repair. The ideal-clock figure leaves large fan-out nets unbuffered, so it
+moves by tens of picoseconds between runs of nearly the same RTL. No path
+from ``vrr_ok`` is the worst path of any of the 20 worst endpoints of the
+tracker build. Its worst path now starts at the issued VRR, whose bank mask is
+encoded in the tracker and decoded again in the VRR generator before the bank
+choice.
 
 Two further effects of a full layout are not covered by the unit runs: wires
 between the units, which are longer in one large floorplan, and the routing
