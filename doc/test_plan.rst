@@ -23,6 +23,40 @@ Every test in ``dv/tests/list.txt`` runs in CI. A line of the list names the
 build (base, tracker or a unit testbench), the test and its seed. The 64 ms
 window tests are in ``dv/tests/long.txt`` and run outside the coverage run.
 
+1.1 Refresh directed tests
+--------------------------
+
+The following top-level tests aim at refresh cases of the interface
+specification that random traffic reaches too rarely. Each runs on the base
+build with seeds 1 and 2 and on the tracker build with seed 1. The reference
+model and the rank checker run in every one of them, so each also checks the
+balance and gap limits, the windows and the DRAM round (interface
+specification, section 6.7).
+
+======================  ==================================================  ====================================================
+Test                    Stimulus                                            Checked
+======================  ==================================================  ====================================================
+per_bank_reads_2x       the traffic of per_bank_reads, in per-bank mode     at most 2 % of ACT requests find their bank blocked
+                        at 2x on every rank for the whole run               by refresh, and no cycle has every bank of an
+                                                                            ACTIVE per-bank rank blocked
+pb_engine_reset         per-bank mode, random traffic and withholding       one wait state and the ID read for an APB access in
+                        bursts, a reset of the engine alone after 0, 1, 2   the first cycle after reset, ACT_BLOCKED and
+                        and 3 sets of a rank's DRAM round, an APB read and  ACT_RANK_OFF with their capture for the ACT, the
+                        a lane-0 ACT in the first cycle after each reset    DRAM round kept over the reset, the start REFab of
+                                                                            every rank before any REFsb, no set twice in a
+                                                                            DRAM round, OWED and REF_COUNT against the model
+mode_commit_cycle       two idle ranks, a commit to the other refresh       the commit pending while the request waits, the load
+                        mode while a refresh of the old mode waits at the   two or more cycles after its handshake, no REF or
+                        port, handshaken in the commit write's cycle, in    RFM loaded in the load cycle or the next, no command
+                        the cycle after, or after a longer wait, in both    of the old mode after the load, the first refresh
+                        directions                                          of the new mode, no bank blocked outside a window,
+                                                                            the engine's and the DRAM's rounds equal
+postpone_max_commit     a commit to POSTPONE_MAX 2 and FORCE_LEVEL 4 while  LATE_REFRESH on ``irq`` in the third cycle after
+                        one rank's balance is 9 and the other rank's        the load and not in the second, its capture, an
+                        request waits at the port, in all-bank and in       urgent REFab or REFsb of the rank in place of the
+                        per-bank mode                                       waiting request, the balance back under the limit
+======================  ==================================================  ====================================================
+
 2. Coverage
 ===========
 
@@ -239,10 +273,11 @@ section 3.4. Apart from the start REFab of a conservative start, which has its
 own point (section 3.2), the sequencer presents only the refresh command of
 the rank's mode, and a mode commit loads only at a round boundary with no
 request of the rank at the port.
-The arbiter's pick register can still hold a refresh candidate of the old mode
-in the cycle after such a commit, and the specification counts its slots in
-either mode (section 6.1). No test aims at that cycle, so the case is not
-covered.
+No REF or RFM command of a rank is loaded in its commit's load cycle or the
+next (interface specification, section 8.1), so no refresh of the old mode
+follows a mode commit. The rank checker fails any other REFab of a per-bank
+rank and any REFsb of an all-bank rank, and mode_commit_cycle aims at the
+cycles around the load.
 
 5. Results
 ==========

@@ -228,6 +228,8 @@ module crn_tb
 
   crn_tb_tests_cov u_tests_cov ();
 
+  crn_tb_tests_ref u_tests_ref ();
+
   crn_tb_tests u_tests (
       .clk    (clk),
       .rst_n  (rst_n),

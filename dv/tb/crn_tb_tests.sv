@@ -170,6 +170,8 @@ module crn_tb_tests
         crn_tb.u_chk.n_forced_then_rfm, crn_tb.u_sched.max_urgent_wait,
         crn_tb.u_sched.n_urgent_accept, crn_tb.u_model.max_raa, crn_tb.u_chk.max_soft_blocked);
     $display("checks: register reads compared %0d", crn_tb.u_model.reg_checks);
+    $display("checks: class 0 and 1 REFsb set choices %0d, on a set with no pending bank %0d",
+             crn_tb.u_chk.n_choice_checked, crn_tb.u_chk.n_choice_clean);
   endtask
 
   task automatic do_finish(input logic [5:0] expect_err, input logic [3:0] ranks);
@@ -1214,6 +1216,8 @@ module crn_tb_tests
       default: begin
         if (crn_tb.u_tests_cov.has_test(crn_tb.test_name)) begin
           crn_tb.u_tests_cov.run_test(crn_tb.test_name);
+        end else if (crn_tb.u_tests_ref.has_test(crn_tb.test_name)) begin
+          crn_tb.u_tests_ref.run_test(crn_tb.test_name);
         end else crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
       end
     endcase
