@@ -210,6 +210,36 @@ c_vrr_retry                       cancelled VRR update entered again            
 c_commit_boundary_waiting         pending commit loads at a round boundary while a command waits      reg_write_inflight
 ================================  ==================================================================  ========================
 
+3.7 Tracker cases of the top-level tests
+----------------------------------------
+
+The following tracker cases of sections 11.3 and 11.8 of the interface
+specification are counted by the reference model, not by a cover point. Each
+test fails if its case did not occur in the run, and the model compares every
+VRR row, its order per bank and every hold with the engine throughout, so a
+case that the engine handles wrongly shows as a wrong VRR row or hold later.
+The tests run in the tracker build. In the two queue tests the scheduler
+model withholds every request that is not urgent, so a VRR waits at the port
+when the event is started, and accepts again in the cycle before the rank
+starts SETTLING in two events of three.
+
+=========================  ==================================================================  =======================================
+Test                       Case                                                                Counted by the model
+=========================  ==================================================================  =======================================
+trk_vrr_cancel             a VRR activation in flight cancelled by a lane ACT to its bank,     cancellations, entries of a cancelled
+                           entered again and written (TVRR of 2 cycles, hot banks)             head, writes of a retried head
+trk_vrr_sr_queue           a VRR handshaken into the queue as the rank starts SETTLING for     VRRs joining the queue in the first
+                           self-refresh (case 1) or while it settles, entered while the rank   SETTLING cycle and while SETTLING, VRR
+                           is not ACTIVE, the bank's victims served after the return           activations entered while not ACTIVE
+trk_vrr_disable_queue      the same at a cleared RANK_EN, served after the rank is enabled     the same, for a cleared RANK_EN
+                           again
+trk_row_max                commits moving ROW_MAX across a hot aggressor, loaded in the        commits that change a mitigation's
+                           decision cycle and in the write cycle of its mitigation (case 4),   victims in each cycle, commits with a
+                           and with a part-issued mitigation (case 5)                          part-issued mitigation keeping a row
+                                                                                               outside the new set, VRRs issued
+                                                                                               outside the set in force
+=========================  ==================================================================  =======================================
+
 4. Points that no legal stimulus reaches
 ========================================
 

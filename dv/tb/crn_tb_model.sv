@@ -799,6 +799,7 @@ module crn_tb_model
   typedef struct {
     int bank;
     int row;
+    bit retry;
   } trk_vrr_t;
 
   int       trk_row          [RANKS][BANKS][TRK_ENTRIES];
@@ -845,6 +846,24 @@ module crn_tb_model
   int       trk_max_queue;
   int       trk_spread_max;
 
+  // Cases of sections 11.3 and 11.8 that the tracker tests aim at: a
+  // cancelled VRR activation entered and written again, a VRR activation
+  // entered while its rank is not ACTIVE, a VRR in the queue when the rank
+  // starts SETTLING for self-refresh or for a cleared RANK_EN, and the
+  // commits of cases 4 and 5 that change the victims of a mitigation
+  int       trk_reentered;
+  int       trk_retry_written;
+  int       trk_vrr_entered_off;
+  int       trk_made_off;
+  int       trk_queue_at_sr;
+  int       trk_queue_at_off;
+  int       trk_join_sr;
+  int       trk_join_off;
+  int       trk_commit_decision;
+  int       trk_commit_write;
+  int       trk_commit_partial;
+  int       trk_vrr_outside;
+
   initial begin
     trk_mitigations    = 0;
     trk_holds          = 0;
@@ -857,6 +876,18 @@ module crn_tb_model
     trk_max_queue      = 0;
     trk_spread_max     = 0;
     trk_n_inexact      = 0;
+    trk_reentered       = 0;
+    trk_retry_written   = 0;
+    trk_vrr_entered_off = 0;
+    trk_made_off        = 0;
+    trk_queue_at_sr     = 0;
+    trk_queue_at_off    = 0;
+    trk_join_sr         = 0;
+    trk_join_off        = 0;
+    trk_commit_decision = 0;
+    trk_commit_write    = 0;
+    trk_commit_partial  = 0;
+    trk_vrr_outside     = 0;
     trk_ev_valid       = 1'b0;
     for (int r = 0; r < RANKS; r++) trk_clear(r);
     for (int l = 0; l < LANES; l++) trk_lane_valid[l] = 1'b0;
@@ -885,15 +916,18 @@ module crn_tb_model
   endfunction
 
   // Victims x - 1, x + 1, x - 2, ... up to the blast radius, inside 0 to ROW_MAX
-  function automatic void trk_mitigate(input int r, input int b, input int row);
-    trk_victims[r][b].delete();
-    trk_aggressor[r][b] = row;
-    trk_vfull[r][b]     = 0;
-    for (int d = 1; d <= active[r].blast_radius; d++) begin
-      if ((row - d >= 0) && (row - d <= active[r].row_max)) trk_victims[r][b].push_back(row - d);
-      if (row + d <= active[r].row_max) trk_victims[r][b].push_back(row + d);
+  function automatic void trk_victims_of(input int row, input cfg_t c, output int v[$]);
+    v.delete();
+    for (int d = 1; d <= c.blast_radius; d++) begin
+      if ((row - d >= 0) && (row - d <= c.row_max)) v.push_back(row - d);
+      if (row + d <= c.row_max) v.push_back(row + d);
     end
-    trk_vfull[r][b] = trk_victims[r][b].size();
+  endfunction
+
+  function automatic void trk_mitigate(input int r, input int b, input int row);
+    trk_victims_of(row, active[r], trk_victims[r][b]);
+    trk_aggressor[r][b] = row;
+    trk_vfull[r][b]     = trk_victims[r][b].size();
     trk_mitigations++;
   endfunction
 
@@ -1006,7 +1040,11 @@ module crn_tb_model
       end else void'(trk_victims[r][trk_ev_bank].pop_front());
       trk_vrr_checked++;
       if (trk_queue[r].size() >= TRK_QUEUE) do_fail($sformatf("rank %0d VRR queue overflow", r));
-      push   = '{bank: trk_ev_bank, row: trk_ev_row};
+      push   = '{bank: trk_ev_bank, row: trk_ev_row, retry: 1'b0};
+      if ((trk_ev_row > active[r].row_max) ||
+          ((trk_aggressor[r][trk_ev_bank] - trk_ev_row > active[r].blast_radius) ||
+           (trk_ev_row - trk_aggressor[r][trk_ev_bank] > active[r].blast_radius)))
+        trk_vrr_outside++;
       pushed = 1'b1;
     end
     for (int b = 0; b < BANKS; b++) if (trk_victims[r][b].size() == 0) trk_held[r][b] = 1'b0;
@@ -1030,6 +1068,7 @@ module crn_tb_model
         if (trk_flight[r][i].vrr && !trk_flight[r][i].cancelled &&
             (trk_flight[r][i].bank == trk_lane_bank[lane])) begin
           trk_flight[r][i].cancelled = 1'b1;
+          trk_queue[r][0].retry      = 1'b1;
           trk_cancels++;
         end
       end
@@ -1049,6 +1088,8 @@ module crn_tb_model
         trk_flight[r].push_back('{vrr: 1'b1, bank: trk_queue[r][0].bank, row: trk_queue[r][0].row,
                                 entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
                               period_t: 0});
+        if (trk_queue[r][0].retry) trk_reentered++;
+        if (state[r] != S_ACTIVE) trk_vrr_entered_off++;
       end
     end
 
@@ -1058,12 +1099,16 @@ module crn_tb_model
       if ((cycle - op.entered == TRK_WRITE) && !op.cancelled) begin
         if (!op.decided) do_fail("tracker model: activation written without a decision");
         trk_update(r, op.bank, op.row, op.mitigate, op.period_t, mit_done, mit_row, period_end);
-        if (mit_done) trk_mitigate(r, op.bank, mit_row);
-        else if (period_end && (trk_victims[r][op.bank].size() != 0)) begin
+        if (mit_done) begin
+          trk_mitigate(r, op.bank, mit_row);
+          trk_commit_case(r, op.bank);
+        end else if (period_end && (trk_victims[r][op.bank].size() != 0)) begin
           if (!trk_held[r][op.bank]) trk_holds++;
           trk_held[r][op.bank] = 1'b1;
         end
+        if (period_end && (state[r] != S_ACTIVE)) trk_made_off++;
         if (op.vrr) begin
+          if (trk_queue[r][0].retry) trk_retry_written++;
           void'(trk_queue[r].pop_front());
           trk_vrr_entered++;
         end
@@ -1072,7 +1117,13 @@ module crn_tb_model
     for (int i = trk_flight[r].size() - 1; i >= 0; i--) begin
       if (cycle - trk_flight[r][i].entered >= TRK_WRITE) trk_flight[r].delete(i);
     end
-    if (pushed) trk_queue[r].push_back(push);
+    if (pushed) begin
+      trk_queue[r].push_back(push);
+      if (state[r] == S_SETTLING) begin
+        if (settle_sr[r]) trk_join_sr++;
+        else trk_join_off++;
+      end
+    end
     if (trk_queue[r].size() > trk_max_queue) trk_max_queue = trk_queue[r].size();
   endtask
 
@@ -1087,6 +1138,28 @@ module crn_tb_model
         (req_valid && (int'(req_cmd) == C_VRR) && (int'(req_rank) == f / BANKS) &&
          req_banks[f%BANKS]);
     return resv && (raa[f] + 1 >= active[f/BANKS].raa_mmt);
+  endfunction
+
+  // Section 11.8, case 4: a mitigation written in the cycle after a load
+  // that changed its victims took the new set (load in the decision cycle),
+  // and one written in the cycle of such a load kept the old set (load in
+  // the write cycle). trk_cfg_prev is the set of the previous cycle.
+  cfg_t trk_cfg_prev     [RANKS];
+  int   trk_mit_at       [RANKS];
+  int   trk_mit_row      [RANKS];
+
+  function automatic bit trk_victims_differ(input int row, input cfg_t a, input cfg_t b);
+    int va[$];
+    int vb[$];
+    trk_victims_of(row, a, va);
+    trk_victims_of(row, b, vb);
+    return va != vb;
+  endfunction
+
+  function automatic void trk_commit_case(input int r, input int b);
+    if (trk_victims_differ(trk_aggressor[r][b], active[r], trk_cfg_prev[r])) trk_commit_decision++;
+    trk_mit_at[r]  = cycle;
+    trk_mit_row[r] = trk_aggressor[r][b];
   endfunction
 
   // Pending victims of every bank, for the end-of-test report
@@ -1142,6 +1215,9 @@ module crn_tb_model
       trk_off_at[r]      = -100;
       trk_cfg_chg[r]     = -100;
       trk_off_allowed[r] = 1'b0;
+      trk_cfg_prev[r]    = cfg_reset();
+      trk_mit_at[r]      = -100;
+      trk_mit_row[r]     = 0;
     end
   end
 
@@ -1168,6 +1244,15 @@ module crn_tb_model
     return n;
   endfunction
 
+  // VRRs handshaken and not yet entered into the table: the queue without a
+  // head in flight, and a VRR handshaken in the previous cycle
+  function automatic int trk_n_waiting(input int r);
+    int n;
+    n = trk_queue[r].size() + int'(trk_ev_valid && (trk_ev_rank == r));
+    foreach (trk_flight[r][i]) if (trk_flight[r][i].vrr && !trk_flight[r][i].cancelled) n--;
+    return n;
+  endfunction
+
   // VRRs handshaken and not yet written into the table
   function automatic int trk_n_queued(input int r);
     return trk_queue[r].size() + int'(trk_ev_valid && (trk_ev_rank == r));
@@ -1185,6 +1270,10 @@ module crn_tb_model
   task automatic trk_events();
     for (int r = 0; r < RANKS; r++) begin
       if (state[r] != trk_state_q[r]) begin
+        if ((state[r] == S_SETTLING) && (trk_n_waiting(r) != 0)) begin
+          if (settle_sr[r]) trk_queue_at_sr++;
+          else trk_queue_at_off++;
+        end
         case (state[r])
           S_SETTLING:     trk_note(r, EV_SETTLING);
           S_SELF_REFRESH: trk_note(r, EV_SELF_REFRESH);
@@ -1213,6 +1302,23 @@ module crn_tb_model
         begin
           trk_note(r, EV_RADIUS);
           trk_cfg_chg[r] = cycle;
+          if ((trk_mit_at[r] == cycle - 1) &&
+              trk_victims_differ(trk_mit_row[r], active[r], trk_cfg_q[r]))
+            trk_commit_write++;
+          // Case 5: a part-issued mitigation keeps a victim that the new
+          // set leaves out
+          for (int b = 0; b < BANKS; b++) begin
+            if ((trk_victims[r][b].size() != 0) && (trk_victims[r][b].size() < trk_vfull[r][b])) begin
+              foreach (trk_victims[r][b][i]) begin
+                if ((trk_victims[r][b][i] > active[r].row_max) ||
+                    (trk_victims[r][b][i] - trk_aggressor[r][b] > active[r].blast_radius) ||
+                    (trk_aggressor[r][b] - trk_victims[r][b][i] > active[r].blast_radius)) begin
+                  trk_commit_partial++;
+                  break;
+                end
+              end
+            end
+          end
         end
       end
 
@@ -1244,8 +1350,9 @@ module crn_tb_model
         if (req_ready) trk_off_allowed[r] = 1'b0;
       end
       if (active[r].trk_en != 0) trk_off_allowed[r] = 1'b0;
-      trk_state_q[r] = state[r];
-      trk_cfg_q[r]   = active[r];
+      trk_state_q[r]  = state[r];
+      trk_cfg_prev[r] = trk_cfg_q[r];
+      trk_cfg_q[r]    = active[r];
     end
   endtask
 

@@ -1212,6 +1212,8 @@ module crn_tb_tests
       default: begin
         if (crn_tb.u_tests_cov.has_test(crn_tb.test_name)) begin
           crn_tb.u_tests_cov.run_test(crn_tb.test_name);
+        end else if (crn_tb.u_tests_trk.has_test(crn_tb.test_name)) begin
+          crn_tb.u_tests_trk.run_test(crn_tb.test_name);
         end else crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
       end
     endcase

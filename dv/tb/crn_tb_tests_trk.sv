@@ -1302,5 +1302,270 @@ module crn_tb_tests_trk
     mc_end(cfg);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Aimed cases of sections 11.3 and 11.8
+  // ---------------------------------------------------------------------------
+  task automatic trk_case_report();
+    $display(
+        "tracker cases: %0d VRR activations cancelled, %0d entered again, %0d written after a retry, %0d entered while not ACTIVE, %0d periods ended while not ACTIVE",
+        crn_tb.u_model.trk_cancels, crn_tb.u_model.trk_reentered,
+        crn_tb.u_model.trk_retry_written, crn_tb.u_model.trk_vrr_entered_off,
+        crn_tb.u_model.trk_made_off);
+    $display(
+        "tracker cases: VRR waiting in the queue at the start of SETTLING for self-refresh %0d, for a RANK_EN clear %0d; commits that changed a mitigation's victims in its decision cycle %0d, in its write cycle %0d, with a part-issued mitigation %0d; VRRs outside the set in force %0d",
+        crn_tb.u_model.trk_queue_at_sr, crn_tb.u_model.trk_queue_at_off,
+        crn_tb.u_model.trk_commit_decision, crn_tb.u_model.trk_commit_write,
+        crn_tb.u_model.trk_commit_partial, crn_tb.u_model.trk_vrr_outside);
+  endtask
+
+  task automatic need_case(input int count, input string what);
+    if (count == 0) crn_tb.fail({"case never occurred: ", what});
+  endtask
+
+  // trk_vrr_cancel: a TVRR of 2 cycles lets a hot bank take its next ACT
+  // while the VRR activation to it is still in flight, which cancels the
+  // activation, and the queue enters it again
+  task automatic t_trk_vrr_cancel();
+    int hot[$];
+    int kinds[4] = '{P_SINGLE, P_DOUBLE, P_TIES, P_SINGLE};
+    cfg      = cfg_reset();
+    cfg.trk_en = 1;
+    cfg.tvrr = 2;
+    setup(cfg, 150_000);
+    clear_patterns();
+    hot = '{3, 8, 13, 18, 25, 32 + 4, 32 + 11, 32 + 21};
+    for (int i = 0; i < hot.size(); i++) set_pattern(hot[i], kinds[i%4]);
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, 4'b0011, 150, READY_COOP);
+    crn_tb.u_tests.start(cfg, 4'b0011);
+    pat_on    = 1'b1;
+    dev_check = 1'b1;
+    cyc(120_000);
+    mc_drain(4'b0011, 30_000);
+    trk_case_report();
+    report_device(cfg);
+    need_case(crn_tb.u_model.trk_cancels, "VRR activation cancelled by a lane ACT");
+    need_case(crn_tb.u_model.trk_reentered, "cancelled VRR activation entered again");
+    need_case(crn_tb.u_model.trk_retry_written, "retried VRR activation written");
+    if (crn_tb.u_model.trk_vrr_entered != crn_tb.u_model.trk_vrr_checked) begin
+      crn_tb.fail($sformatf("%0d VRRs issued, %0d VRR activations written",
+                            crn_tb.u_model.trk_vrr_checked, crn_tb.u_model.trk_vrr_entered));
+    end
+    if (max_plain_margin <= 0) crn_tb.fail("pattern too weak to exceed the threshold unmitigated");
+    if (n_act_blocked != 0) crn_tb.fail($sformatf("%0d ACTs to blocked banks", n_act_blocked));
+    crn_tb.u_tests.finish(6'h0, 4'b0011);
+  endtask
+
+  // The scheduler model withholds every request that is not urgent and
+  // takes an urgent one after a random wait, so a VRR of a rank waits at the
+  // port, and the test starts its event then. An event started at a falling
+  // edge makes the rank SETTLING three cycles later (a self-refresh request
+  // through the synchronizer, or a RANK_EN write). Accepting requests again
+  // in the cycle before that handshakes the VRR into the queue just as the
+  // rank starts SETTLING (section 11.8, case 1). Otherwise it is urgent in
+  // SETTLING and is handshaken then. Either way its activation is entered
+  // while the rank is not ACTIVE.
+  task automatic wait_vrr_waiting(input int r, input bit need_slots, input int timeout);
+    int limit;
+    limit = now() + timeout;
+    forever begin
+      @(negedge clk);
+      if ((crn_tb.u_model.state[r] == S_ACTIVE) && crn_tb.req_valid &&
+          (int'(crn_tb.req_cmd) == C_VRR) && (int'(crn_tb.req_rank) == r) &&
+          (!need_slots || (crn_tb.u_model.slots_since_exit[r] >= SLOTS_PER_ROUND)))
+        break;
+      if (now() > limit) crn_tb.fail($sformatf("rank %0d never had a VRR waiting at the port", r));
+    end
+  endtask
+
+  // From the falling edge of the event, accept in the cycle before SETTLING
+  // when asked to, then withhold again
+  task automatic accept_before_settling(input bit accept);
+    if (accept) begin
+      @(negedge clk);
+      @(negedge clk);
+      crn_tb.u_sched.ready_mode = READY_COOP;
+      @(negedge clk);
+      crn_tb.u_sched.ready_mode = READY_WITHHOLD;
+    end
+  endtask
+
+  // Both ranks carry hot banks and random traffic
+  task automatic queue_start(input int watchdog);
+    int hot[$];
+    int kinds[4] = '{P_SINGLE, P_DOUBLE, P_MIX, P_EDGE};
+    cfg = mc_cfg();
+    setup(cfg, watchdog);
+    mc_mode = 1'b1;
+    clear_patterns();
+    hot = '{1, 6, 11, 16, 22, 27, 32 + 2, 32 + 9, 32 + 15, 32 + 20, 32 + 28};
+    for (int i = 0; i < hot.size(); i++) set_pattern(hot[i], kinds[i%4]);
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, MC_RANKS, 400, READY_WITHHOLD);
+    crn_tb.u_sched.urgent_mode <= URGENT_RANDOM;
+    crn_tb.u_tests.start(cfg, MC_RANKS);
+    crn_tb.u_tests.wait_active(MC_RANKS, 2000);
+    pat_on    = 1'b1;
+    dev_check = 1'b1;
+  endtask
+
+  task automatic queue_report(input string what, input int tries, input int strict, input int joined);
+    trk_case_report();
+    $display("%s: %0d events, VRR handshaken into the queue at the start of SETTLING %0d, in SETTLING %0d",
+             what, tries, strict, joined);
+    need_case(joined, "VRR handshaken into the queue while SETTLING");
+    need_case(strict, "VRR handshaken into the queue at the start of SETTLING");
+    need_case(crn_tb.u_model.trk_vrr_entered_off, "VRR activation entered while not ACTIVE");
+  endtask
+
+  // trk_vrr_sr_queue: self-refresh requested while a VRR waits
+  task automatic t_trk_vrr_sr_queue();
+    int r;
+    queue_start(400_000);
+    cyc(5000);
+    for (int k = 0; k < 12; k++) begin
+      r = k % 2;
+      wait_vrr_waiting(r, 1'b1, 40_000);
+      crn_tb.u_tests.sr_req[r] = 1'b1;
+      accept_before_settling(k % 3 != 2);
+      crn_tb.u_tests.wait_sr_ack(4'(1 << r), 1'b1, 20_000);
+      cyc(200 + rnd(2000));
+      crn_tb.u_tests.sr_req[r] <= 1'b0;
+      crn_tb.u_tests.wait_sr_ack(4'(1 << r), 1'b0, 100);
+      crn_tb.u_tests.wait_active(4'(1 << r), 100);
+      cyc(500 + rnd(1500));
+    end
+    cyc(3000);
+    mc_drain(MC_RANKS, 30_000);
+    queue_report("self-refresh", 12, crn_tb.u_model.trk_queue_at_sr, crn_tb.u_model.trk_join_sr);
+    mc_end(cfg);
+  endtask
+
+  // trk_vrr_disable_queue: RANK_EN cleared while a VRR waits, then set again
+  task automatic t_trk_vrr_disable_queue();
+    int r;
+    int limit;
+    queue_start(400_000);
+    cyc(5000);
+    for (int k = 0; k < 12; k++) begin
+      r = k % 2;
+      wait_vrr_waiting(r, 1'b0, 40_000);
+      fork
+        crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS & ~4'(1 << r)});
+        accept_before_settling(k % 3 != 2);
+      join
+      limit = now() + 10_000;
+      while (crn_tb.u_model.state[r] != S_DISABLED) begin
+        if (now() > limit) crn_tb.fail($sformatf("rank %0d not disabled", r));
+        @(posedge clk);
+      end
+      cyc(100 + rnd(2000));
+      crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS});
+      crn_tb.u_tests.wait_active(4'(1 << r), 2000);
+      cyc(1000 + rnd(2000));
+    end
+    cyc(3000);
+    mc_drain(MC_RANKS, 30_000);
+    queue_report("RANK_EN clear", 12, crn_tb.u_model.trk_queue_at_off, crn_tb.u_model.trk_join_off);
+    mc_end(cfg);
+  endtask
+
+  // trk_row_max: hot rows at a ROW_MAX boundary, and commits that move
+  // ROW_MAX across them timed to the decision and write cycles of their
+  // mitigations (section 11.8, case 4) and to part-issued mitigations
+  // (case 5)
+  localparam int ROW_LOW = 'h2_0000;
+
+  task automatic t_trk_row_max();
+    int          hot  [$];
+    int          fb;
+    int          r;
+    int          limit;
+    int          entered;
+    bit          found;
+    logic [31:0] d;
+    // A long period keeps the port free of the rank's VRRs most of the time,
+    // so that a commit loads in the cycle it is written
+    cfg              = mc_cfg();
+    cfg.trk_period   = 64;
+    setup(cfg, 600_000);
+    mc_mode = 1'b1;
+    clear_patterns();
+    // Aggressor at ROW_LOW, whose victims above it leave the set when
+    // ROW_MAX drops to ROW_LOW, and a second row below it
+    hot = '{2, 7, 12, 32 + 3, 32 + 8, 32 + 13};
+    foreach (hot[i]) begin
+      set_pattern(hot[i], P_SINGLE);
+      agg_row[hot[i]][0] = ROW_LOW;
+      agg_row[hot[i]][1] = ROW_LOW - 5 - i;
+      next_row[hot[i]]   = pick_row(hot[i]);
+    end
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, MC_RANKS, 0, READY_COOP);
+    crn_tb.u_tests.start(cfg, MC_RANKS);
+    crn_tb.u_tests.wait_active(MC_RANKS, 2000);
+    pat_on    = 1'b1;
+    dev_check = 1'b1;
+    cyc(20_000);
+    for (int k = 0; k < 80; k++) begin
+      cfg.row_max = (cfg.row_max == ROW_LOW) ? 'h3FFFF : ROW_LOW;
+      crn_tb.u_tests.wr(A_ROW_MAX, cfg_word(cfg, A_ROW_MAX));
+      // Every third commit meets a part-issued mitigation, the others the
+      // entry of an activation that ends a period
+      r     = rnd(2);
+      limit = now() + 20_000;
+      found = 1'b0;
+      while (!found) begin
+        @(negedge clk);
+        if (k % 3 == 2) begin
+          found = (crn_tb.u_model.trk_n_partial(r) != 0);
+        end else begin
+          foreach (crn_tb.u_model.trk_flight[r][i]) begin
+            fb = r * BANKS + crn_tb.u_model.trk_flight[r][i].bank;
+            entered = crn_tb.u_model.trk_flight[r][i].entered;
+            if ((entered == now() - 1) &&
+                (pattern[fb] != P_NONE) &&
+                (crn_tb.u_model.trk_period[r][fb%BANKS] + 1 >= cfg.trk_period) &&
+                (crn_tb.u_model.trk_victims[r][fb%BANKS].size() == 0))
+              found = 1'b1;
+          end
+        end
+        if (now() > limit) crn_tb.fail($sformatf("rank %0d: no mitigation to aim a commit at", r));
+      end
+      // Started at this edge or one cycle later, the commit write loads in
+      // the decision or the write cycle of the activation, if the port lets
+      // the rank load then; the model counts which happened
+      if (k % 3 != 2) cyc(rnd(2));
+      crn_tb.u_tests.wr(A_CTRL, 32'h1);
+      limit = now() + 20_000;
+      do begin
+        cyc(4);
+        crn_tb.u_tests.rd(A_CTRL, d);
+        if (now() > limit) crn_tb.fail("commit still pending");
+      end while (d[7:4] != 4'b0);
+      cyc(200 + rnd(800));
+    end
+    cyc(3000);
+    mc_drain(MC_RANKS, 30_000);
+    trk_case_report();
+    need_case(crn_tb.u_model.trk_commit_decision, "commit in the decision cycle (case 4)");
+    need_case(crn_tb.u_model.trk_commit_write, "commit in the write cycle (case 4)");
+    need_case(crn_tb.u_model.trk_commit_partial, "commit with a part-issued mitigation (case 5)");
+    need_case(crn_tb.u_model.trk_vrr_outside, "VRR to a victim outside the set in force (case 5)");
+    mc_end(cfg);
+  endtask
+
+  function automatic bit has_test(input string name);
+    return (name == "trk_vrr_cancel") || (name == "trk_vrr_sr_queue") ||
+        (name == "trk_vrr_disable_queue") || (name == "trk_row_max");
+  endfunction
+
+  task automatic run_test(input string name);
+    case (name)
+      "trk_vrr_cancel":        t_trk_vrr_cancel();
+      "trk_vrr_sr_queue":      t_trk_vrr_sr_queue();
+      "trk_vrr_disable_queue": t_trk_vrr_disable_queue();
+      "trk_row_max":           t_trk_row_max();
+      default:                 crn_tb.fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
 
 endmodule
