@@ -43,8 +43,15 @@ module crn_tb_tests_acc
     return crn_tb.u_model.active[r].raa_mmt;
   endfunction
 
+  // In the tracker build a bank also needs RFM three counts below the lower
+  // of the active and shadow RAA_MMT (interface specification, section 5.3)
   function automatic int imt_of(input int r);
-    return crn_tb.u_model.active[r].raa_imt;
+    int floor;
+    if (!crn_tb.TRACKER_EN) return crn_tb.u_model.active[r].raa_imt;
+    floor = crn_tb.u_model.active[r].raa_mmt;
+    if (crn_tb.u_model.shadow.raa_mmt < floor) floor = crn_tb.u_model.shadow.raa_mmt;
+    floor = (floor > 3) ? floor - 3 : 0;
+    return (floor < crn_tb.u_model.active[r].raa_imt) ? floor : crn_tb.u_model.active[r].raa_imt;
   endfunction
 
   function automatic int raa_of(input int f);
