@@ -240,6 +240,19 @@ trk_row_max                commits moving ROW_MAX across a hot aggressor, loaded
                                                                                                outside the set in force
 =========================  ==================================================================  =======================================
 
+The hot-row and overhead tests run in two settings each, listed below.
+
+=========================  ==================================================================
+Test                       Setting
+=========================  ==================================================================
+hot_rows                   TRK_GAP at its reset value
+hot_rows_gap_max           TRK_GAP 255, the device model's bound taken with *G*\ :sub:`e` = 255
+vrr_overhead               uniform random rows at 0.7 ACT per cycle over 4 ranks
+vrr_overhead_max           every bank in demand, so that the scheduler model issues all that
+                           its limits allow: two lanes, one ACT per rank per cycle and one
+                           per bank per tRC (22 cycles), that is 2 ACTs per cycle at most
+=========================  ==================================================================
+
 4. Points that no legal stimulus reaches
 ========================================
 

@@ -794,6 +794,7 @@ module crn_tb_model
     bit decided;
     bit mitigate;
     int period_t;
+    int gap_g;
   } trk_op_t;
 
   typedef struct {
@@ -845,6 +846,7 @@ module crn_tb_model
   int       trk_urgent_checked;
   int       trk_max_queue;
   int       trk_spread_max;
+  int       trk_skips;
 
   // Cases of sections 11.3 and 11.8 that the tracker tests aim at: a
   // cancelled VRR activation entered and written again, a VRR activation
@@ -875,6 +877,7 @@ module crn_tb_model
     trk_urgent_checked = 0;
     trk_max_queue      = 0;
     trk_spread_max     = 0;
+    trk_skips          = 0;
     trk_n_inexact      = 0;
     trk_reentered       = 0;
     trk_retry_written   = 0;
@@ -933,8 +936,8 @@ module crn_tb_model
 
   // One activation written into a bank's table (section 11.2)
   task automatic trk_update(input int r, input int b, input int row, input bit mitigate,
-                            input int period_t, output bit mit_done, output int mit_row,
-                            output bit period_end);
+                            input int period_t, input int gap_g, output bit mit_done,
+                            output int mit_row, output bit period_end);
     int hit;
     int low;
     int low_idx;
@@ -965,9 +968,11 @@ module crn_tb_model
       trk_cnt[r][b][low_idx] = low + 1;
     end
 
-    // Steps 2 and 3: period end, mitigation or hold. The period ends with T
-    // of the cycle after the entry, and a deferred mitigation is made by the
-    // first activation after the pending one is issued, whatever T is then
+    // Steps 2 and 3: period end, then mitigation, skip or hold. The period
+    // ends with T of the cycle after the entry, and a deferred period end is
+    // the first activation after the pending mitigation is issued, whatever
+    // T is then. The selected entry is mitigated only if it leads the
+    // minimum before the update by G of the second cycle after the entry
     // (sections 11.2 and 11.8).
     period = trk_period[r][b] + 1;
     if ((trk_period[r][b] == TRK_DEFERRED) || (period >= period_t)) begin
@@ -981,10 +986,12 @@ module crn_tb_model
             high     = trk_cnt[r][b][high_idx];
           end
         end
-        mit_done = 1'b1;
-        mit_row = trk_row[r][b][high_idx];
-        trk_cnt[r][b][high_idx] = low;
-        trk_tie[r][b] = (high_idx + 1) % TRK_ENTRIES;
+        if (high >= low + gap_g) begin
+          mit_done = 1'b1;
+          mit_row = trk_row[r][b][high_idx];
+          trk_cnt[r][b][high_idx] = low;
+          trk_tie[r][b] = (high_idx + 1) % TRK_ENTRIES;
+        end else trk_skips++;
         trk_period[r][b] = 0;
       end else trk_period[r][b] = TRK_DEFERRED;
     end else trk_period[r][b] = period;
@@ -1053,6 +1060,7 @@ module crn_tb_model
     // cycle before the write
     foreach (trk_flight[r][i]) begin
       if (cycle - trk_flight[r][i].entered == 1) trk_flight[r][i].period_t = active[r].trk_period;
+      if (cycle - trk_flight[r][i].entered == 2) trk_flight[r][i].gap_g = active[r].trk_gap;
       if (!trk_flight[r][i].cancelled && (cycle - trk_flight[r][i].entered == TRK_WRITE - 1)) begin
         trk_flight[r][i].decided  = 1'b1;
         trk_flight[r][i].mitigate = (trk_victims[r][trk_flight[r][i].bank].size() == 0);
@@ -1074,7 +1082,7 @@ module crn_tb_model
       end
       trk_flight[r].push_back('{vrr: 1'b0, bank: trk_lane_bank[lane], row: trk_lane_row[lane],
                               entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
-                              period_t: 0});
+                              period_t: 0, gap_g: 0});
     end else if (trk_queue[r].size() != 0) begin
       busy = 1'b0;
       foreach (trk_flight[r][i]) begin
@@ -1087,7 +1095,7 @@ module crn_tb_model
       if (!busy) begin
         trk_flight[r].push_back('{vrr: 1'b1, bank: trk_queue[r][0].bank, row: trk_queue[r][0].row,
                                 entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
-                              period_t: 0});
+                              period_t: 0, gap_g: 0});
         if (trk_queue[r][0].retry) trk_reentered++;
         if (state[r] != S_ACTIVE) trk_vrr_entered_off++;
       end
@@ -1098,7 +1106,8 @@ module crn_tb_model
       op = trk_flight[r][i];
       if ((cycle - op.entered == TRK_WRITE) && !op.cancelled) begin
         if (!op.decided) do_fail("tracker model: activation written without a decision");
-        trk_update(r, op.bank, op.row, op.mitigate, op.period_t, mit_done, mit_row, period_end);
+        trk_update(r, op.bank, op.row, op.mitigate, op.period_t, op.gap_g, mit_done, mit_row,
+                   period_end);
         if (mit_done) begin
           trk_mitigate(r, op.bank, mit_row);
           trk_commit_case(r, op.bank);

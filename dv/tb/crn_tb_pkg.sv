@@ -18,6 +18,9 @@ package crn_tb_pkg;
   localparam int FRAC_ONE = 256;
   localparam int RAA_SAT = 1023;
 
+  // Largest TRK_GAP
+  localparam int TRK_GAP_MAX = 255;
+
   // Bank closing time of the scheduler model (tRC in controller cycles)
   localparam int T_RC = 22;
 
@@ -110,6 +113,7 @@ package crn_tb_pkg;
     int rfm_dec;
     int trk_period;
     int blast_radius;
+    int trk_gap;
     int row_max;
   } cfg_t;
 
@@ -133,6 +137,7 @@ package crn_tb_pkg;
     c.rfm_dec      = 64;
     c.trk_period   = 64;
     c.blast_radius = 2;
+    c.trk_gap      = 2;
     c.row_max      = 'h3FFFF;
     return c;
   endfunction
@@ -214,7 +219,7 @@ package crn_tb_pkg;
       A_MODE:       return 32'h0000_0007;
       A_RAA_TH:     return 32'h03FF_03FF;
       A_RAA_DEC:    return 32'h03FF_03FF;
-      A_TRK_CFG:    return 32'h0007_03FF;
+      A_TRK_CFG:    return 32'hFF07_03FF;
       A_ROW_MAX:    return 32'h0003_FFFF;
       default:      return 32'h0;
     endcase
@@ -270,6 +275,7 @@ package crn_tb_pkg;
       A_TRK_CFG: begin
         w[9:0]   = c.trk_period[9:0];
         w[18:16] = c.blast_radius[2:0];
+        w[31:24] = c.trk_gap[7:0];
       end
       A_ROW_MAX: w[17:0] = c.row_max[17:0];
       default:   w = '0;
@@ -312,6 +318,7 @@ package crn_tb_pkg;
       A_TRK_CFG: begin
         n.trk_period   = int'(w[9:0]);
         n.blast_radius = int'(w[18:16]);
+        n.trk_gap      = int'(w[31:24]);
       end
       A_ROW_MAX: n.row_max = int'(w[17:0]);
       default:   n = c;

@@ -71,6 +71,7 @@ module crn_tb_tests_trk
   int                     dev_r_row_max      [     RANKS];
   int                     dev_r_tmax         [     RANKS];
   int                     dev_r_rmax         [     RANKS];
+  int                     dev_r_gmax         [     RANKS];
   real                    dev_r_base         [     RANKS];
   int                     dev_r_acts         [     RANKS];
   int                     n_dev_new_pairs;
@@ -146,10 +147,18 @@ module crn_tb_tests_trk
     return int'($ceil(dev_r_base[r] + real'(n) / 16.0));
   endfunction
 
+  // Ge, the larger of TRK_GAP and Te, replaces Te in the spread and the
+  // minimum offset (section 11.7)
+  function automatic real gap_of(input cfg_t c);
+    int te;
+    te = c.trk_period + 2 * c.blast_radius;
+    return real'((c.trk_gap > te) ? c.trk_gap : te);
+  endfunction
+
   function automatic real base_of(input cfg_t c);
     real te;
     te = real'(c.trk_period + 2 * c.blast_radius);
-    return te * (H15 + 1.0) + real'(c.trk_period + 2 * c.blast_radius + 6) + te;
+    return gap_of(c) + te * H15 + real'(c.trk_period + 2 * c.blast_radius + 6) + gap_of(c);
   endfunction
 
   task automatic dev_clear(input cfg_t c);
@@ -204,8 +213,8 @@ module crn_tb_tests_trk
     n_dev_restarts++;
   endfunction
 
-  // The bound across commits (section 11.7): B with the largest T and R in
-  // force since the table's last reset, a pair that a raised R or ROW_MAX
+  // The bound across commits (section 11.7): B with the largest T, R and G
+  // in force since the table's last reset, a pair that a raised R or ROW_MAX
   // adds counted from the first cycle of the new set, a removed pair no
   // longer checked
   function automatic void dev_follow(input int r, input cfg_t a, input bit fresh);
@@ -216,6 +225,7 @@ module crn_tb_tests_trk
     if (fresh || (dev_r_acts[r] == 0)) begin
       dev_r_tmax[r] = a.trk_period;
       dev_r_rmax[r] = a.blast_radius;
+      dev_r_gmax[r] = a.trk_gap;
     end else begin
       if ((a.blast_radius > dev_r_radius[r]) || (a.row_max > dev_r_row_max[r])) begin
         foreach (act_cnt[k]) begin
@@ -236,12 +246,14 @@ module crn_tb_tests_trk
       end
       if (a.trk_period > dev_r_tmax[r]) dev_r_tmax[r] = a.trk_period;
       if (a.blast_radius > dev_r_rmax[r]) dev_r_rmax[r] = a.blast_radius;
+      if (a.trk_gap > dev_r_gmax[r]) dev_r_gmax[r] = a.trk_gap;
     end
     dev_r_radius[r]   = a.blast_radius;
     dev_r_row_max[r]  = a.row_max;
     m                 = a;
     m.trk_period      = dev_r_tmax[r];
     m.blast_radius    = dev_r_rmax[r];
+    m.trk_gap         = dev_r_gmax[r];
     dev_r_base[r]     = base_of(m);
   endfunction
 
@@ -255,7 +267,8 @@ module crn_tb_tests_trk
         if (dev_r_acts[r] != 0) dev_restart(4'(1 << r));
         dev_follow(r, a, 1'b1);
       end else if ((a.blast_radius != dev_r_radius[r]) || (a.row_max != dev_r_row_max[r]) ||
-                   (a.trk_period > dev_r_tmax[r]) || (dev_r_acts[r] == 0)) begin
+                   (a.trk_period > dev_r_tmax[r]) || (a.trk_gap > dev_r_gmax[r]) ||
+                   (dev_r_acts[r] == 0)) begin
         dev_follow(r, a, 1'b0);
       end
     end
@@ -735,7 +748,7 @@ module crn_tb_tests_trk
     int limit;
     if (!hot_started) return;
     te    = hot_period + 2 * hot_radius;
-    limit = int'($floor(real'(te) * (H15 + 1.0)));
+    limit = int'($floor(gap_of(cfg_from_hot()) + real'(te) * H15));
     $display(
         "tracker model: %0d mitigations, %0d holds, %0d VRRs issued and checked, %0d VRR request cycles checked, %0d urgent, %0d VRR activations entered, %0d cancelled, %0d hold-block checks, largest queue %0d, spread %0d (limit %0d), %0d victims pending",
         crn_tb.u_model.trk_mitigations, crn_tb.u_model.trk_holds,
@@ -785,8 +798,9 @@ module crn_tb_tests_trk
     int te;
     te = c.trk_period + 2 * c.blast_radius;
     $display(
-        "device threshold: T %0d R %0d Te %0d, spread %0.1f + service %0d + offset %0d = %0.1f, plus N/16",
-        c.trk_period, c.blast_radius, te, real'(te) * (H15 + 1.0), te + 6, te, dev_base);
+        "device threshold: T %0d R %0d G %0d Te %0d Ge %0.0f, spread %0.1f + service %0d + offset %0.0f = %0.1f, plus N/16",
+        c.trk_period, c.blast_radius, c.trk_gap, te, gap_of(c), gap_of(c) + real'(te) * H15, te + 6,
+        gap_of(c), dev_base);
     $display("device threshold at the largest N of the run (%0d): %0d", max_n, bound_of(max_n));
     $display(
         "device model: %0d lane ACTs, %0d VRR activations, %0d bank refreshes, %0d rows activated",
@@ -805,10 +819,16 @@ module crn_tb_tests_trk
   // hot_rows
   // ---------------------------------------------------------------------------
   task automatic t_hot_rows();
+    hot_rows_run(1'b0);
+  endtask
+
+  task automatic hot_rows_run(input bit gap_max);
     int hot  [$];
     int kinds[$];
+    int limit;
     cfg = cfg_reset();
     cfg.trk_en = 1;
+    if (gap_max) cfg.trk_gap = TRK_GAP_MAX;
     setup(cfg, 300_000);
     clear_patterns();
     // rank 0: every pattern; rank 1 and 3: a mix
@@ -845,6 +865,11 @@ module crn_tb_tests_trk
     $display("VRR handshakes per rank %0d %0d %0d %0d, urgent %0d", n_vrr_hs[0], n_vrr_hs[1],
              n_vrr_hs[2], n_vrr_hs[3], n_vrr_urgent);
     report_device(cfg);
+    limit = int'($floor(gap_of(cfg) + real'(cfg.trk_period + 2 * cfg.blast_radius) * H15));
+    $display("tracker model: %0d mitigations, %0d periods skipped by the gap, spread %0d (limit %0d)",
+             crn_tb.u_model.trk_mitigations, crn_tb.u_model.trk_skips,
+             crn_tb.u_model.trk_spread_max, limit);
+    if (crn_tb.u_model.trk_spread_max > limit) crn_tb.fail("tracker model spread above the bound");
     if (n_pat_acts < 50_000) crn_tb.fail($sformatf("only %0d pattern ACTs", n_pat_acts));
     // Without victim refresh the pattern must be strong enough to be flagged
     if (max_plain_margin <= 0) crn_tb.fail("pattern too weak to exceed the threshold unmitigated");
@@ -855,8 +880,16 @@ module crn_tb_tests_trk
   // ---------------------------------------------------------------------------
   // vrr_overhead
   // ---------------------------------------------------------------------------
+  // At the highest rate every bank of every rank has demand in every cycle,
+  // and the scheduler model issues all it can within its own limits: two
+  // lanes, one ACT per rank per cycle and one per bank per tRC
   task automatic t_vrr_overhead();
+    vrr_overhead_run(1'b0);
+  endtask
+
+  task automatic vrr_overhead_run(input bit max_rate);
     localparam int SPAN = 200_000;
+    real limit_rate;
     int  total_busy;
     int  total_acts;
     int  max_busy;
@@ -868,7 +901,8 @@ module crn_tb_tests_trk
     cfg.trk_en = 1;
     setup(cfg, SPAN + 60_000);
     clear_patterns();
-    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, 4'hF, 350, READY_COOP);
+    if (max_rate) crn_tb.u_tests.sched_setup(TRAFFIC_SATURATED, 4'hF, 0, READY_COOP);
+    else crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, 4'hF, 350, READY_COOP);
     crn_tb.u_tests.start(cfg, 4'hF);
     dev_check = 1'b1;
     cyc(20_000);
@@ -905,8 +939,16 @@ module crn_tb_tests_trk
     $display(
         "vrr_overhead: VRR bank-busy time %0.4f %% of bank cycles (mean of 128 banks), largest bank %0.4f %% (rank %0d bank %0d), budget arithmetic %0.4f %%, target under 1 %%",
         avg, 100.0 * real'(max_busy) / real'(SPAN), max_bank / BANKS, max_bank % BANKS, expect_pct);
+    limit_rate = real'(LANES);
+    if (real'(RANKS) < limit_rate) limit_rate = real'(RANKS);
+    if (real'(FLAT_BANKS) / real'(T_RC) < limit_rate) limit_rate = real'(FLAT_BANKS) / real'(T_RC);
+    $display(
+        "vrr_overhead: %0.3f ACT per cycle, scheduler model limit %0.3f (lanes %0d, ranks %0d, banks / tRC %0.2f), %0d mitigations, %0d periods skipped by the gap",
+        rate * real'(FLAT_BANKS), limit_rate, LANES, RANKS, real'(FLAT_BANKS) / real'(T_RC),
+        crn_tb.u_model.trk_mitigations, crn_tb.u_model.trk_skips);
     report_device(cfg);
     if (total_acts < 50_000) crn_tb.fail("too little traffic");
+    if (max_rate && (rate * real'(FLAT_BANKS) < 0.7)) crn_tb.fail("highest rate below the 0.7 ACT per cycle run");
     if (avg >= 1.0) crn_tb.fail($sformatf("VRR bank-busy time %0.4f %%, target under 1 %%", avg));
     crn_tb.u_tests.finish(6'h0, 4'hF);
   endtask
@@ -1554,7 +1596,8 @@ module crn_tb_tests_trk
 
   function automatic bit has_test(input string name);
     return (name == "trk_vrr_cancel") || (name == "trk_vrr_sr_queue") ||
-        (name == "trk_vrr_disable_queue") || (name == "trk_row_max");
+        (name == "trk_vrr_disable_queue") || (name == "trk_row_max") ||
+        (name == "hot_rows_gap_max") || (name == "vrr_overhead_max");
   endfunction
 
   task automatic run_test(input string name);
@@ -1563,6 +1606,8 @@ module crn_tb_tests_trk
       "trk_vrr_sr_queue":      t_trk_vrr_sr_queue();
       "trk_vrr_disable_queue": t_trk_vrr_disable_queue();
       "trk_row_max":           t_trk_row_max();
+      "hot_rows_gap_max":      hot_rows_run(1'b1);
+      "vrr_overhead_max":      vrr_overhead_run(1'b1);
       default:                 crn_tb.fail($sformatf("unknown test %s", name));
     endcase
   endtask
