@@ -829,11 +829,13 @@ module crn_tb_model
     bit decided;
     bit mitigate;
     int period_t;
+    int gap_g;
   } trk_op_t;
 
   typedef struct {
     int bank;
     int row;
+    bit retry;
   } trk_vrr_t;
 
   int       trk_row          [RANKS][BANKS][TRK_ENTRIES];
@@ -879,6 +881,25 @@ module crn_tb_model
   int       trk_urgent_checked;
   int       trk_max_queue;
   int       trk_spread_max;
+  int       trk_skips;
+
+  // Cases of sections 11.3 and 11.8 that the tracker tests aim at: a
+  // cancelled VRR activation entered and written again, a VRR activation
+  // entered while its rank is not ACTIVE, a VRR in the queue when the rank
+  // starts SETTLING for self-refresh or for a cleared RANK_EN, and the
+  // commits of cases 4 and 5 that change the victims of a mitigation
+  int       trk_reentered;
+  int       trk_retry_written;
+  int       trk_vrr_entered_off;
+  int       trk_made_off;
+  int       trk_queue_at_sr;
+  int       trk_queue_at_off;
+  int       trk_join_sr;
+  int       trk_join_off;
+  int       trk_commit_decision;
+  int       trk_commit_write;
+  int       trk_commit_partial;
+  int       trk_vrr_outside;
 
   initial begin
     trk_mitigations    = 0;
@@ -891,7 +912,20 @@ module crn_tb_model
     trk_urgent_checked = 0;
     trk_max_queue      = 0;
     trk_spread_max     = 0;
+    trk_skips          = 0;
     trk_n_inexact      = 0;
+    trk_reentered       = 0;
+    trk_retry_written   = 0;
+    trk_vrr_entered_off = 0;
+    trk_made_off        = 0;
+    trk_queue_at_sr     = 0;
+    trk_queue_at_off    = 0;
+    trk_join_sr         = 0;
+    trk_join_off        = 0;
+    trk_commit_decision = 0;
+    trk_commit_write    = 0;
+    trk_commit_partial  = 0;
+    trk_vrr_outside     = 0;
     trk_ev_valid       = 1'b0;
     for (int r = 0; r < RANKS; r++) trk_clear(r);
     for (int l = 0; l < LANES; l++) trk_lane_valid[l] = 1'b0;
@@ -920,22 +954,25 @@ module crn_tb_model
   endfunction
 
   // Victims x - 1, x + 1, x - 2, ... up to the blast radius, inside 0 to ROW_MAX
-  function automatic void trk_mitigate(input int r, input int b, input int row);
-    trk_victims[r][b].delete();
-    trk_aggressor[r][b] = row;
-    trk_vfull[r][b]     = 0;
-    for (int d = 1; d <= active[r].blast_radius; d++) begin
-      if ((row - d >= 0) && (row - d <= active[r].row_max)) trk_victims[r][b].push_back(row - d);
-      if (row + d <= active[r].row_max) trk_victims[r][b].push_back(row + d);
+  function automatic void trk_victims_of(input int row, input cfg_t c, output int v[$]);
+    v.delete();
+    for (int d = 1; d <= c.blast_radius; d++) begin
+      if ((row - d >= 0) && (row - d <= c.row_max)) v.push_back(row - d);
+      if (row + d <= c.row_max) v.push_back(row + d);
     end
-    trk_vfull[r][b] = trk_victims[r][b].size();
+  endfunction
+
+  function automatic void trk_mitigate(input int r, input int b, input int row);
+    trk_victims_of(row, active[r], trk_victims[r][b]);
+    trk_aggressor[r][b] = row;
+    trk_vfull[r][b]     = trk_victims[r][b].size();
     trk_mitigations++;
   endfunction
 
   // One activation written into a bank's table (section 11.2)
   task automatic trk_update(input int r, input int b, input int row, input bit mitigate,
-                            input int period_t, output bit mit_done, output int mit_row,
-                            output bit period_end);
+                            input int period_t, input int gap_g, output bit mit_done,
+                            output int mit_row, output bit period_end);
     int hit;
     int low;
     int low_idx;
@@ -966,9 +1003,11 @@ module crn_tb_model
       trk_cnt[r][b][low_idx] = low + 1;
     end
 
-    // Steps 2 and 3: period end, mitigation or hold. The period ends with T
-    // of the cycle after the entry, and a deferred mitigation is made by the
-    // first activation after the pending one is issued, whatever T is then
+    // Steps 2 and 3: period end, then mitigation, skip or hold. The period
+    // ends with T of the cycle after the entry, and a deferred period end is
+    // the first activation after the pending mitigation is issued, whatever
+    // T is then. The selected entry is mitigated only if it leads the
+    // minimum before the update by G of the second cycle after the entry
     // (sections 11.2 and 11.8).
     period = trk_period[r][b] + 1;
     if ((trk_period[r][b] == TRK_DEFERRED) || (period >= period_t)) begin
@@ -982,10 +1021,12 @@ module crn_tb_model
             high     = trk_cnt[r][b][high_idx];
           end
         end
-        mit_done = 1'b1;
-        mit_row = trk_row[r][b][high_idx];
-        trk_cnt[r][b][high_idx] = low;
-        trk_tie[r][b] = (high_idx + 1) % TRK_ENTRIES;
+        if (high >= low + gap_g) begin
+          mit_done = 1'b1;
+          mit_row = trk_row[r][b][high_idx];
+          trk_cnt[r][b][high_idx] = low;
+          trk_tie[r][b] = (high_idx + 1) % TRK_ENTRIES;
+        end else trk_skips++;
         trk_period[r][b] = 0;
       end else trk_period[r][b] = TRK_DEFERRED;
     end else trk_period[r][b] = period;
@@ -1041,7 +1082,11 @@ module crn_tb_model
       end else void'(trk_victims[r][trk_ev_bank].pop_front());
       trk_vrr_checked++;
       if (trk_queue[r].size() >= TRK_QUEUE) do_fail($sformatf("rank %0d VRR queue overflow", r));
-      push   = '{bank: trk_ev_bank, row: trk_ev_row};
+      push   = '{bank: trk_ev_bank, row: trk_ev_row, retry: 1'b0};
+      if ((trk_ev_row > active[r].row_max) ||
+          ((trk_aggressor[r][trk_ev_bank] - trk_ev_row > active[r].blast_radius) ||
+           (trk_ev_row - trk_aggressor[r][trk_ev_bank] > active[r].blast_radius)))
+        trk_vrr_outside++;
       pushed = 1'b1;
     end
     for (int b = 0; b < BANKS; b++) if (trk_victims[r][b].size() == 0) trk_held[r][b] = 1'b0;
@@ -1050,6 +1095,7 @@ module crn_tb_model
     // cycle before the write
     foreach (trk_flight[r][i]) begin
       if (cycle - trk_flight[r][i].entered == 1) trk_flight[r][i].period_t = active[r].trk_period;
+      if (cycle - trk_flight[r][i].entered == 2) trk_flight[r][i].gap_g = active[r].trk_gap;
       if (!trk_flight[r][i].cancelled && (cycle - trk_flight[r][i].entered == TRK_WRITE - 1)) begin
         trk_flight[r][i].decided  = 1'b1;
         trk_flight[r][i].mitigate = (trk_victims[r][trk_flight[r][i].bank].size() == 0);
@@ -1065,12 +1111,13 @@ module crn_tb_model
         if (trk_flight[r][i].vrr && !trk_flight[r][i].cancelled &&
             (trk_flight[r][i].bank == trk_lane_bank[lane])) begin
           trk_flight[r][i].cancelled = 1'b1;
+          trk_queue[r][0].retry      = 1'b1;
           trk_cancels++;
         end
       end
       trk_flight[r].push_back('{vrr: 1'b0, bank: trk_lane_bank[lane], row: trk_lane_row[lane],
                               entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
-                              period_t: 0});
+                              period_t: 0, gap_g: 0});
     end else if (trk_queue[r].size() != 0) begin
       busy = 1'b0;
       foreach (trk_flight[r][i]) begin
@@ -1083,7 +1130,9 @@ module crn_tb_model
       if (!busy) begin
         trk_flight[r].push_back('{vrr: 1'b1, bank: trk_queue[r][0].bank, row: trk_queue[r][0].row,
                                 entered: cycle, cancelled: 1'b0, decided: 1'b0, mitigate: 1'b0,
-                              period_t: 0});
+                              period_t: 0, gap_g: 0});
+        if (trk_queue[r][0].retry) trk_reentered++;
+        if (state[r] != S_ACTIVE) trk_vrr_entered_off++;
       end
     end
 
@@ -1092,13 +1141,18 @@ module crn_tb_model
       op = trk_flight[r][i];
       if ((cycle - op.entered == TRK_WRITE) && !op.cancelled) begin
         if (!op.decided) do_fail("tracker model: activation written without a decision");
-        trk_update(r, op.bank, op.row, op.mitigate, op.period_t, mit_done, mit_row, period_end);
-        if (mit_done) trk_mitigate(r, op.bank, mit_row);
-        else if (period_end && (trk_victims[r][op.bank].size() != 0)) begin
+        trk_update(r, op.bank, op.row, op.mitigate, op.period_t, op.gap_g, mit_done, mit_row,
+                   period_end);
+        if (mit_done) begin
+          trk_mitigate(r, op.bank, mit_row);
+          trk_commit_case(r, op.bank);
+        end else if (period_end && (trk_victims[r][op.bank].size() != 0)) begin
           if (!trk_held[r][op.bank]) trk_holds++;
           trk_held[r][op.bank] = 1'b1;
         end
+        if (period_end && (state[r] != S_ACTIVE)) trk_made_off++;
         if (op.vrr) begin
+          if (trk_queue[r][0].retry) trk_retry_written++;
           void'(trk_queue[r].pop_front());
           trk_vrr_entered++;
         end
@@ -1107,7 +1161,13 @@ module crn_tb_model
     for (int i = trk_flight[r].size() - 1; i >= 0; i--) begin
       if (cycle - trk_flight[r][i].entered >= TRK_WRITE) trk_flight[r].delete(i);
     end
-    if (pushed) trk_queue[r].push_back(push);
+    if (pushed) begin
+      trk_queue[r].push_back(push);
+      if (state[r] == S_SETTLING) begin
+        if (settle_sr[r]) trk_join_sr++;
+        else trk_join_off++;
+      end
+    end
     if (trk_queue[r].size() > trk_max_queue) trk_max_queue = trk_queue[r].size();
   endtask
 
@@ -1122,6 +1182,28 @@ module crn_tb_model
         (req_valid && (int'(req_cmd) == C_VRR) && (int'(req_rank) == f / BANKS) &&
          req_banks[f%BANKS]);
     return resv && (raa[f] + 1 >= active[f/BANKS].raa_mmt);
+  endfunction
+
+  // Section 11.8, case 4: a mitigation written in the cycle after a load
+  // that changed its victims took the new set (load in the decision cycle),
+  // and one written in the cycle of such a load kept the old set (load in
+  // the write cycle). trk_cfg_prev is the set of the previous cycle.
+  cfg_t trk_cfg_prev     [RANKS];
+  int   trk_mit_at       [RANKS];
+  int   trk_mit_row      [RANKS];
+
+  function automatic bit trk_victims_differ(input int row, input cfg_t a, input cfg_t b);
+    int va[$];
+    int vb[$];
+    trk_victims_of(row, a, va);
+    trk_victims_of(row, b, vb);
+    return va != vb;
+  endfunction
+
+  function automatic void trk_commit_case(input int r, input int b);
+    if (trk_victims_differ(trk_aggressor[r][b], active[r], trk_cfg_prev[r])) trk_commit_decision++;
+    trk_mit_at[r]  = cycle;
+    trk_mit_row[r] = trk_aggressor[r][b];
   endfunction
 
   // Pending victims of every bank, for the end-of-test report
@@ -1177,6 +1259,9 @@ module crn_tb_model
       trk_off_at[r]      = -100;
       trk_cfg_chg[r]     = -100;
       trk_off_allowed[r] = 1'b0;
+      trk_cfg_prev[r]    = cfg_reset();
+      trk_mit_at[r]      = -100;
+      trk_mit_row[r]     = 0;
     end
   end
 
@@ -1203,6 +1288,15 @@ module crn_tb_model
     return n;
   endfunction
 
+  // VRRs handshaken and not yet entered into the table: the queue without a
+  // head in flight, and a VRR handshaken in the previous cycle
+  function automatic int trk_n_waiting(input int r);
+    int n;
+    n = trk_queue[r].size() + int'(trk_ev_valid && (trk_ev_rank == r));
+    foreach (trk_flight[r][i]) if (trk_flight[r][i].vrr && !trk_flight[r][i].cancelled) n--;
+    return n;
+  endfunction
+
   // VRRs handshaken and not yet written into the table
   function automatic int trk_n_queued(input int r);
     return trk_queue[r].size() + int'(trk_ev_valid && (trk_ev_rank == r));
@@ -1220,6 +1314,10 @@ module crn_tb_model
   task automatic trk_events();
     for (int r = 0; r < RANKS; r++) begin
       if (state[r] != trk_state_q[r]) begin
+        if ((state[r] == S_SETTLING) && (trk_n_waiting(r) != 0)) begin
+          if (settle_sr[r]) trk_queue_at_sr++;
+          else trk_queue_at_off++;
+        end
         case (state[r])
           S_SETTLING:     trk_note(r, EV_SETTLING);
           S_SELF_REFRESH: trk_note(r, EV_SELF_REFRESH);
@@ -1248,6 +1346,23 @@ module crn_tb_model
         begin
           trk_note(r, EV_RADIUS);
           trk_cfg_chg[r] = cycle;
+          if ((trk_mit_at[r] == cycle - 1) &&
+              trk_victims_differ(trk_mit_row[r], active[r], trk_cfg_q[r]))
+            trk_commit_write++;
+          // Case 5: a part-issued mitigation keeps a victim that the new
+          // set leaves out
+          for (int b = 0; b < BANKS; b++) begin
+            if ((trk_victims[r][b].size() != 0) && (trk_victims[r][b].size() < trk_vfull[r][b])) begin
+              foreach (trk_victims[r][b][i]) begin
+                if ((trk_victims[r][b][i] > active[r].row_max) ||
+                    (trk_victims[r][b][i] - trk_aggressor[r][b] > active[r].blast_radius) ||
+                    (trk_aggressor[r][b] - trk_victims[r][b][i] > active[r].blast_radius)) begin
+                  trk_commit_partial++;
+                  break;
+                end
+              end
+            end
+          end
         end
       end
 
@@ -1279,8 +1394,9 @@ module crn_tb_model
         if (req_ready) trk_off_allowed[r] = 1'b0;
       end
       if (active[r].trk_en != 0) trk_off_allowed[r] = 1'b0;
-      trk_state_q[r] = state[r];
-      trk_cfg_q[r]   = active[r];
+      trk_state_q[r]  = state[r];
+      trk_cfg_prev[r] = trk_cfg_q[r];
+      trk_cfg_q[r]    = active[r];
     end
   endtask
 

@@ -1218,6 +1218,8 @@ module crn_tb_tests
           crn_tb.u_tests_cov.run_test(crn_tb.test_name);
         end else if (crn_tb.u_tests_ref.has_test(crn_tb.test_name)) begin
           crn_tb.u_tests_ref.run_test(crn_tb.test_name);
+        end else if (crn_tb.u_tests_trk.has_test(crn_tb.test_name)) begin
+          crn_tb.u_tests_trk.run_test(crn_tb.test_name);
         end else crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
       end
     endcase
