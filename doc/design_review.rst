@@ -95,8 +95,7 @@ R6    A VRR waits at the port while an ACT takes its bank to the     high      A
 
 The following cases were found after the RTL was written, by the accounting
 proof (L1), by reasoning over section 11.8 (L2), by the tracker-build tests
-(L3), by the reset test on the tracker build (L4) and by the review of the
-eligibility check moved a cycle ahead (L5). The fix of L1 rests
+(L3) and by the reset test on the tracker build (L4). The fix of L1 rests
 on the register access rules of the interface specification (section 8.1).
 
 ====  =============================================================  ========  =================================================================  ===========================================
@@ -116,9 +115,61 @@ L4    Per-bank mode, the engine alone is reset in mid-round. It      high      T
       starts an empty round while the DRAM's round still holds the             either mode, class 3 and draining all 32 banks, and no REFsb of    2, cov_rfm_rates 1, sequencer proof
       sets refreshed before the reset, and repeats one of them.                the rank is presented before its handshake. It ends whatever       and unit bench, sequencer SVA
                                                                                round the DRAM holds (sections 6.7 and 7.2).
-L5    Tracker build with vrr_ok checked a cycle ahead and three of   high      In the tracker build a bank also needs RFM from the lower of the   account_random (RFM below RAA_IMT),
-      headroom. RAA_IMT = 63, RAA_MMT = 65, REF_DEC = 0. A held                two RAA_MMTs less 3, the count from which vrr_ok is low with       accounting SVA
-      bank at count 62 has neither vrr_ok (62 + 3 is not below 65)             nothing in flight (section 5.3). With RFM_DEC and REF_DEC both 0
-      nor an RFM request (62 is below RAA_IMT), so it stays                    a bank can still stay at its count.
-      blocked.
 ====  =============================================================  ========  =================================================================  ===========================================
+
+5. Review of the revision 1.0 changes
+=====================================
+
+Four changes of revision 1.0 alter the architecture: the start refresh after
+a conservative start and the DRAM round rule (interface specification sections
+6.7 and 7.2), the per-bank due level (sections 6.3 and 6.4), the registered VRR
+eligibility (section 5.4) and the tracker gap (sections 11.2 and 11.7). A
+reviewer who had not seen the RTL or the testbench received the requirements
+and the changed sections, and worked cases through them while the RTL was
+written. No RTL was merged before the findings were settled, and each fix
+below is part of the specification.
+
+====  =============================================================  ========  =================================================================  ===========================================
+#     Failing case                                                   Severity  Fix                                                                Covered by
+====  =============================================================  ========  =================================================================  ===========================================
+S1    PULLIN_MAX = 1, per-bank mode, a commit to all-bank mode       high      No refresh or RFM command chosen from the old set is loaded into   mode_commit_cycle, arbiter SVA
+      pending. A class-0 REFsb is loaded in the load cycle and                 the output register in the rank's load cycle or the next           a_no_old_set_command
+      handshaken after it. Self-refresh entry then settles the                 (sections 8.1 and 10). A VRR still may be (section 11.8).
+      open round with a REFab and takes the balance to -5, past
+      the pull-in limit.
+S2    All-bank mode, owed = 4, a commit to per-bank mode. A          medium    As S1. A command of the old mode is never presented after the      mode_commit_cycle
+      class-1 REFab loaded in the load cycle reaches a per-bank                load, so a REFab reaches a per-bank rank only as the start
+      rank and blocks all 32 banks. With RFM_ALL_BANK set an                   refresh (section 3.3).
+      RFMab gets there the same way.
+S3    Per-bank mode, FORCE_LEVEL 12, PULLIN_MAX 2. An idle rank      medium    A REFsb is also due once an open set's age reaches FORCE_LEVEL,    refresh unit bench, per_bank_reads_2x,
+      pulls in to owed = -8, then every bank stays pending.                    and takes the oldest open set, as long as the rest of the round    sequencer SVA
+      Nothing is due below owed 8, by when the oldest age is 16,               stays within the pull-in limit (sections 6.3 and 6.4).
+      so the whole round goes out forced and drains 8 banks at a
+      time without a request having been withheld.
+S4    Section 5.1 says the pending mask only steers the per-bank     low       Both sentences corrected.                                          none needed
+      choice, and section 6.7 that the two rounds differ only from
+      a conservative start.
+T1    Tracker build, vrr_ok checked a cycle ahead with three of      high      In the tracker build a bank also needs RFM from the lower of the   accounting unit bench (RFM below
+      headroom. RAA_IMT = 63, RAA_MMT = 65, REF_DEC = 0. A held                two RAA_MMTs less 3, the count from which vrr_ok is low with       RAA_IMT), accounting SVA
+      bank at count 62 has neither vrr_ok (62 + 3 is not below 65)             nothing in flight (section 5.3). With RFM_DEC and REF_DEC both 0
+      nor an RFM request (62 is below RAA_IMT), so it stays                    a bank can still stay at its count, as before.
+      blocked.
+T2    Section 5.4 counted three cycles of ACT room where its own     low       Corrected to four cycles, and the release at RAA_MMT - 4.          none needed
+      timing gives four, and section 11.8 released a held-back
+      VRR at the first decrement.
+G1    T = 16, R = 1, TRK_GAP = 255, one row hammered while the       medium    The spread limit of the tracker design note (section 6) and of     tracker unit bench mode_commit and
+      other entries stay empty. At its 78th activation the spread              the unit bench is Ge + Te * H15 with Ge the larger of TRK_GAP      adversarial_gap, hot_rows_gap_max
+      exceeds the table model's limit of Te * (H15 + 1) and a                  and Te, and the device model takes the largest TRK_GAP since the
+      correct design fails the check. No test loads TRK_GAP in the             table's last reset. The unit test mode_commit loads TRK_GAP in
+      cycles that decide a period end.                                         cycles u + 2 and u + 3.
+G2    The adversarial pattern of the tracker design note is          medium    The pattern is stated and tested at TRK_GAP = 0 and again at the   tracker unit tests adversarial and
+      described as mitigated every period, and its figure was                  reset value.                                                       adversarial_gap
+      measured with the old rule. At TRK_GAP = 4 its period ends
+      are skipped.
+====  =============================================================  ========  =================================================================  ===========================================
+
+The review also recomputed, and found to hold, the bound of section 11.7 with
+the gap, the headroom of the registered eligibility, the start refresh against
+PULLIN_MAX = 1 and FORCE_LEVEL = 1, the age and balance limits under the
+per-bank due level, and the urgent budget of section 6.6 for a forced round at
+2x.
