@@ -41,16 +41,22 @@ module crn_tracker_tb;
 
   logic [TOTAL_BANKS-1:0] vrr_ok;
 
+  // The shadow RAA_MMT never moves in this bench, so no candidate is hidden
+  logic                   shadow_moved;
+
+  assign shadow_moved = 1'b0;
+
   crn_hot_row_tracker u_dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .cfg   (cfg_bus.unit),
-      .rank  (rank_bus.observer),
-      .act   (act_bus.sink),
-      .issue (issue_bus.sink),
-      .vrr_ok(vrr_ok),
-      .cand  (cand_bus.source),
-      .block (block_bus.tracker)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg_bus.unit),
+      .rank        (rank_bus.observer),
+      .act         (act_bus.sink),
+      .issue       (issue_bus.sink),
+      .vrr_ok      (vrr_ok),
+      .shadow_moved(shadow_moved),
+      .cand        (cand_bus.source),
+      .block       (block_bus.tracker)
   );
 
   initial clk = 1'b0;
