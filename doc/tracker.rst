@@ -295,6 +295,44 @@ formula with *N* the largest activation count of any bank in its run. For
 example, a 200,000-cycle run that keeps one bank at the spacing limit has *N*
 of at most 25,000 lane ACTs plus their VRRs, and a threshold of about 2,100.
 
+4.9 Protection range
+--------------------
+
+The bound of section 4.5 sets the range of devices that the tracker protects.
+For an aggressor *x* and a victim *v* within *R* of it, the activations of *x*
+since the last refresh of *v* never exceed
+
+    *B* = (*G*\ :sub:`e` + *T*\ :sub:`e` *H*\ :sub:`15`) + (*T* + 2\ *R* + 6) + *G*\ :sub:`e` + *N* / 16
+
+which is 436 + *N* / 16 at the reset values (*T* = 64, *R* = 2, *G* = 2). The
+first three terms are fixed by the configuration. The last grows with *N*,
+the activations of the bank since the later of the table's last reset and the
+last normal refresh of *v*, so it is largest just before that refresh. It
+follows from the 16 entries of the table and cannot be removed by any choice
+of *T*, *R* or *G*.
+
+The worked figures below take the device model's fastest legal traffic, one
+ACT to the bank every tRC of 22 cycles at 480 MHz, for a whole refresh window.
+VRRs also count in *N*, but each one occupies the bank for TVRR and displaces
+a lane ACT, so the lane rate alone is the larger figure.
+
+=============================  ==============  ===============  ============
+Refresh window                 Cycles          *N* (ACTs)       *B*
+=============================  ==============  ===============  ============
+64 ms (1x)                     30,720,000      1,396,363        87,709
+32 ms (2x, above 85 C)         15,360,000      698,181          44,073
+=============================  ==============  ===============  ============
+
+A device is protected when no victim row fails below *B* activations of one
+neighbour within its refresh window, that is, a device whose row-hammer
+threshold per aggressor and victim is at least about 88,000 at 1x and 44,000
+at 2x under the fastest traffic. A device with a lower threshold is not
+protected against the flat pattern of sections 4.6 and 4.7, in which up to 16
+aggressors of one bank keep within *G* of the table minimum and are never
+mitigated. Slower traffic lowers *N* in proportion. The range is a property
+of the specified table size, not of this implementation, and a larger table
+per bank would be needed to protect devices with lower thresholds.
+
 5. Rank state and configuration changes
 =======================================
 
