@@ -268,7 +268,11 @@ case that the engine handles wrongly shows as a wrong VRR row or hold later.
 The tests run in the tracker build. In the two queue tests the scheduler
 model withholds every request that is not urgent, so a VRR waits at the port
 when the event is started, and accepts again in the cycle before the rank
-starts SETTLING in two events of three.
+starts SETTLING in two events of three. They require a VRR handshaken into
+the queue while the rank is SETTLING and its activation entered while the
+rank is not ACTIVE. The handshake in the first SETTLING cycle (case 1 of
+section 11.8) is counted and reported but not required, because the
+scheduler model's bank closing time decides whether it falls in that cycle.
 
 =========================  ==================================================================  =======================================
 Test                       Case                                                                Counted by the model
