@@ -1018,9 +1018,12 @@ module crn_tb_tests_trk
     int          ref0;
     int          vrr0;
     int          acts0;
+    // Random rows never lead the table minimum by the reset gap, and the
+    // test needs VRRs before and after the errors
     cfg = cfg_reset();
     cfg.trk_en = 1;
     cfg.trk_period = 16;
+    cfg.trk_gap = 0;
     setup(cfg, 200_000);
     clear_patterns();
     for (int b = 0; b < BANKS; b += 3) set_pattern(BANKS + b, P_RANDOM);
