@@ -45,7 +45,7 @@ pb_engine_reset         per-bank mode, random traffic and withholding       one 
                         a lane-0 ACT in the first cycle after each reset    DRAM round kept over the reset, the start REFab of
                                                                             every rank before any REFsb, no set twice in a
                                                                             DRAM round, OWED and REF_COUNT against the model
-mode_commit_cycle       two idle ranks, a commit to the other refresh       the commit pending while the request waits, the load
+mode_commit_cycle       two idle ranks, a commit to the other refresh       the commit pending during the longer wait, the load
                         mode while a refresh of the old mode waits at the   two or more cycles after its handshake, no REF or
                         port, handshaken in the commit write's cycle, in    RFM loaded in the load cycle or the next, no command
                         the cycle after, or after a longer wait, in both    of the old mode after the load, the first refresh

@@ -67,7 +67,7 @@ module crn_tb_rank_chk
   // CHOICE_TO before its first cycle c at the port. A rank forced since its
   // last refresh may keep the set it locked then, so its next REFsb is not
   // checked.
-  localparam int CHOICE_DEPTH = 8;
+  localparam int CHOICE_DEPTH = 64;
   localparam int CHOICE_FROM = 7;
   localparam int CHOICE_TO = 2;
   logic [FLAT_BANKS-1:0] pend_hist       [CHOICE_DEPTH];
@@ -411,6 +411,11 @@ module crn_tb_rank_chk
         n_choice_checked <= n_choice_checked + 1;
         if (set_pending(CHOICE_TO, r, t_set) == 0) n_choice_clean <= n_choice_clean + 1;
         if (!t_ok) begin
+          // the latest earlier cycle whose state fits, for the report
+          t_count = -1;
+          for (int k = CHOICE_DEPTH; k > CHOICE_FROM; k--) if (choice_fits(k, r, t_set)) t_count = k;
+          $display("rank checker: the REFsb's set fits the rule of cycle c - %0d at the latest (-1: none in %0d cycles)",
+                   t_count, CHOICE_DEPTH);
           do_fail($sformatf(
                   "REFsb set %0d of rank %0d (owed %0d, DUE_LEVEL %0d, round %b) has %0d pending banks; two cycles earlier pending per set %0d %0d %0d %0d, ages %0d %0d %0d %0d",
                   t_set, r, owed_hist[CHOICE_TO-1][r], crn_tb.u_model.due_level(r),
