@@ -49,16 +49,24 @@ and `dv/tests/long.txt`.
   at FORCE_LEVEL and a sticky late-refresh error.
 - All-bank refresh (REFab) and same-bank refresh (REFsb) rounds, each set exactly
   once per round, with set choice by the scheduler's pending mask, forced drain,
-  and the per-bank pull-in rule.
+  and the per-bank pull-in rule. In per-bank mode a due REFsb is postponed until
+  a set has nothing pending, up to a due level of FORCE_LEVEL - 4 slots, and a
+  set whose age reaches FORCE_LEVEL is taken first.
+- A start REFab after every conservative start, in either refresh mode, so that
+  a reset of the engine alone never repeats a set within the DRAM's round
+  (sections 6.7 and 7.2 of the interface specification), and no refresh or RFM
+  chosen under the old configuration is issued after a commit loads.
 - 128 saturating RAA counters, decremented by refresh and RFM, RFMsb or RFMab
   requests at RAA_IMT, a ceiling block at RAA_MMT from the cycle after the ACT.
+  In the tracker build the VRR eligibility is a register formed a cycle ahead,
+  and a bank also requests RFM from three below the lower RAA_MMT.
 - A deadline arbiter with four classes, urgent replacement of a waiting request,
   class-3 bank reservation and one command per cycle, and a guard that holds
   every timed window exact to the cycle.
 - Self-refresh entry with settling, abort and exit, rank enable with a
   conservative start, and a reset of the engine alone.
 - Tracker build: a 16-entry space-saving table per bank with periodic
-  mitigation, VRR with blast radius 1 to 4, the VRR reservation at the ceiling,
+  mitigation of the top entry when it leads the table minimum by TRK_GAP, VRR with blast radius 1 to 4, the VRR reservation at the ceiling,
   VRR activations entered into the table, and defined outcomes for pending,
   held and queued mitigations across self-refresh, disable, TRK_EN and commits
   (section 11.8 of the interface specification).
@@ -117,16 +125,29 @@ closing time of the scheduler model (`T_RC` in `dv/tb/crn_tb_pkg.sv`).
 | RAA_MMT | 192 | 16 to 48 in the accounting tests, 48 in dr1_vrr_ceiling |
 | REF_DEC | 64 | |
 | RFM_DEC | 64 | |
+| TRK_PERIOD | 64 | |
+| BLAST_RADIUS | 2 | |
+| TRK_GAP | 2 | 0 in dr10_spacing_error, 255 in hot_rows_gap_max |
 
 The tracker tests have no fixed row-hammer threshold. The device model checks
 every aggressor and victim pair against the bound *B* of section 11.7 of the
 interface specification, rounded up, with *N* the activations of the bank
-counted by the model over the run: *B* = 436 + *N* / 16 at TRK_PERIOD 64 and
-BLAST_RADIUS 2. After a commit that changes TRK_PERIOD or BLAST_RADIUS, *B*
-takes the largest values in force since the table's last reset. Each
-tracker test also checks that its hot rows pass the same threshold when VRRs
-are ignored, so the check can fail. hot_rows, for example, reports a worst
-unmitigated pair of 4,154 activations (seed 1).
+counted by the model over the run. At TRK_PERIOD 64 and BLAST_RADIUS 2, *B* =
+436 + *N* / 16 for any TRK_GAP up to 68 (the reset value 2 included) and *B* =
+810 + *N* / 16 at TRK_GAP 255 (hot_rows_gap_max). After a commit that changes
+TRK_PERIOD, BLAST_RADIUS or TRK_GAP, *B* takes the largest values in force
+since the table's last reset. Each tracker test also checks that its hot rows
+pass the same threshold when VRRs are ignored, so the check can fail.
+
+The tracker's protection range follows from the same bound. The term *N* / 16
+is the growth of the table minimum, a property of the specified 16-entry table
+rather than of this implementation, and it is removed only by the normal
+refresh of the victim. At the device model's fastest legal traffic (one ACT
+to a bank every 22 cycles) a 64 ms refresh window holds *N* = 1,396,363, so
+*B* = 87,709, and a 32 ms window at 2x gives *B* = 44,073. The tracker
+therefore protects devices whose row-hammer threshold per aggressor and victim
+is at least that figure for the traffic they see. Section 4.9 of
+`doc/tracker.rst` gives the derivation and the pattern that reaches it.
 
 ## 5. Measured results
 
