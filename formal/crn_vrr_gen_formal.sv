@@ -67,6 +67,7 @@ module crn_vrr_gen_formal
   // ---------------------------------------------------------------------------
   logic                    vrr_valid;
   logic   [BANK_WIDTH-1:0] vrr_bank;
+  logic   [     BANKS-1:0] vrr_banks;
   logic                    cand_held;
   logic   [     BANKS-1:0] pending;
   logic                    cand_valid;
@@ -84,6 +85,7 @@ module crn_vrr_gen_formal
       .row_max     (row_max),
       .vrr_valid   (vrr_valid),
       .vrr_bank    (vrr_bank),
+      .vrr_banks   (vrr_banks),
       .vrr_room    (vrr_room),
       .mit_valid   (mit_valid),
       .mit_bank    (mit_bank),
@@ -133,6 +135,7 @@ module crn_vrr_gen_formal
   assign cand_held = out_valid_q;
   assign vrr_valid = ev_valid_q;
   assign vrr_bank = ev_bank_q;
+  assign vrr_banks = ev_valid_q ? (BANKS'(1) << ev_bank_q) : '0;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;

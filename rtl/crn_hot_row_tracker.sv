@@ -61,6 +61,7 @@ module crn_hot_row_tracker
     logic                    trk_en;
     logic                    active;
     logic                    vrr_valid;
+    logic   [     BANKS-1:0] vrr_banks;
     logic                    vrr_room;
     logic   [     BANKS-1:0] pending;
     logic                    mit_valid;
@@ -74,6 +75,7 @@ module crn_hot_row_tracker
     assign trk_en    = cfg.active[r].trk_en;
     assign active    = rank.state[r] == RANK_ACTIVE;
     assign vrr_valid = ev_vrr && (issue.ev_rank == RANK_WIDTH'(r));
+    assign vrr_banks = vrr_valid ? issue.ev_banks : '0;
 
     crn_trk_pipe #(
         .RANK(r)
@@ -108,6 +110,7 @@ module crn_hot_row_tracker
         .row_max     (cfg.active[r].row_max),
         .vrr_valid   (vrr_valid),
         .vrr_bank    (ev_bank),
+        .vrr_banks   (vrr_banks),
         .vrr_room    (vrr_room),
         .mit_valid   (mit_valid),
         .mit_bank    (mit_bank),

@@ -15,6 +15,7 @@ module crn_vrr_gen
     // Issued VRR of this rank
     input logic                  vrr_valid,
     input logic [BANK_WIDTH-1:0] vrr_bank,
+    input logic [     BANKS-1:0] vrr_banks,
     input logic                  vrr_room,
 
     // Table pipeline
@@ -103,7 +104,9 @@ module crn_vrr_gen
     return onehot;
   endfunction
 
-  assign issued      = vrr_valid ? (BANK_ONE << vrr_bank) : '0;
+  // The issued mask comes one-hot from the arbiter, rather than decoded from
+  // vrr_bank, to keep the bank encode off the path to the candidate.
+  assign issued      = vrr_banks;
   assign new_victims = victim_mask(mit_row, blast_radius, row_max);
   assign mit_hit     = mit_valid ? bank_decode(mit_bank) : '0;
   assign hold_hit    = hold_set ? bank_decode(hold_bank) : '0;

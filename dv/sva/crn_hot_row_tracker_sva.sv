@@ -25,6 +25,7 @@ module crn_hot_row_tracker_sva
     input logic [TOTAL_BANKS-1:0]                 hold_next,
     input logic [  NUM_RANKS-1:0]                 vrr_valid,
     input logic [ BANK_WIDTH-1:0]                 vrr_bank,
+    input logic [  NUM_RANKS-1:0][     BANKS-1:0] vrr_banks,
     input logic [  NUM_RANKS-1:0]                 mit_valid,
     input logic [  NUM_RANKS-1:0][BANK_WIDTH-1:0] mit_bank,
     input logic [  NUM_RANKS-1:0][   VICTIMS-1:0] new_victims,
@@ -93,6 +94,12 @@ module crn_hot_row_tracker_sva
     assert property (@(posedge clk) disable iff (!rst_n)
                      cand_valid[r] |-> (trk_en[r] && active[r]
                                         && |(cand_banks[r] & vrr_ok[r*BANKS+:BANKS])));
+
+    // The generator takes the issued mask as is, so it must be the one bank
+    // of the encoded event
+    a_vrr_banks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     vrr_banks[r] == (vrr_valid[r] ? (BANKS'(1) << vrr_bank) : '0));
 
     // No candidate in a cycle whose shadow RAA_MMT has just changed
     a_cand_shadow :
@@ -202,6 +209,9 @@ bind crn_hot_row_tracker crn_hot_row_tracker_sva u_sva (
       g_rank[3].vrr_valid, g_rank[2].vrr_valid, g_rank[1].vrr_valid, g_rank[0].vrr_valid
     }),
     .vrr_bank(ev_bank),
+    .vrr_banks({
+      g_rank[3].vrr_banks, g_rank[2].vrr_banks, g_rank[1].vrr_banks, g_rank[0].vrr_banks
+    }),
     .mit_valid({
       g_rank[3].mit_valid, g_rank[2].mit_valid, g_rank[1].mit_valid, g_rank[0].mit_valid
     }),
