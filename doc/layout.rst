@@ -107,19 +107,33 @@ estimate is synthesis's estimate of the layout after repair.
 =======  =======  ==============  ==========  ===================================================
 Build    Cells    Ideal clock     Estimate    Worst path, ideal clock
 =======  =======  ==============  ==========  ===================================================
-base     38,904   -43.1 ps        +7.8 ps     active configuration register to the owed-credit
-                                              register of a credit timer
-tracker  119,685  -80.7 ps        +42.2 ps    issue event bank mask of the arbiter through the
-                                              VRR generator's bank choice to its candidate row
+base     38,904   -43.1 ps        +7.8 ps     tREFI field of the active configuration to the
+                                              owed-credit register of a credit timer
+tracker  118,026  -35.0 ps        +0.3 ps     refresh event register of the accounting unit
+                                              through two adder chains to a blocked register of
+                                              the bank guard
 =======  =======  ==============  ==========  ===================================================
 
 Both builds meet the clock with the estimate after repair and miss it before
-repair. The ideal-clock figure leaves large fan-out nets unbuffered, so it
-moves by tens of picoseconds between runs of nearly the same RTL. No path
-from ``vrr_ok`` is the worst path of any of the 20 worst endpoints of the
-tracker build. Its worst path now starts at the issued VRR, whose bank mask is
-encoded in the tracker and decoded again in the VRR generator before the bank
-choice.
+repair. A second run of the base build on the same RTL gave the same figures,
+so the ideal-clock figure does not vary between runs of one netlist. It
+leaves large fan-out nets unbuffered, and it moves by tens of picoseconds
+between runs of slightly different RTL.
+
+The worst path of the base build is real logic depth. The credit timer's
+accumulator wrap (accumulator plus step minus tREFI) is a 24-stage
+ripple-carry chain of about 1,300 ps, each stage with a fan-out of one. The
+three nets behind it, with fan-outs of 11, 31 and 15, add about 450 ps before
+buffering, which repair recovers. The worst path of the tracker build lies
+outside the tracker and is of the same kind: two ripple-carry chains in
+series, with one net of fan-out 29 at their head.
+
+The VRR generator takes the issued VRR's bank mask one-hot from the issue
+event, gated by rank and command, so the bank encode and decode are off the
+path from the arbiter to the candidate row. That path is still the worst
+path of the tracker build's estimate after repair, with a margin of 0.3 ps.
+No path through the VRR generator is among the 20 worst endpoints before
+repair.
 
 Two further effects of a full layout are not covered by the unit runs: wires
 between the units, which are longer in one large floorplan, and the routing
