@@ -64,10 +64,12 @@ module crn_tb_rank_chk
   // The specification fixes the sampling of pending_banks by the sequencer
   // (section 6.4) but not the cycles from candidate to port, so a new REFsb
   // passes if its set fits the rule in one of cycles c - CHOICE_FROM to c -
-  // CHOICE_TO before its first cycle c at the port. A rank forced since its
-  // last refresh may keep the set it locked then, so its next REFsb is not
-  // checked.
-  localparam int CHOICE_DEPTH = 8;
+  // CHOICE_TO before its first cycle c at the port. The rule of candidate
+  // cycle t takes the balance, round and ages of cycle t but the pending
+  // mask of cycle t - 2, so the mask history runs two cycles deeper. A rank
+  // forced since its last refresh may keep the set it locked then, so its
+  // next REFsb is not checked.
+  localparam int CHOICE_DEPTH = 10;
   localparam int CHOICE_FROM = 7;
   localparam int CHOICE_TO = 2;
   logic [FLAT_BANKS-1:0] pend_hist       [CHOICE_DEPTH];
@@ -127,11 +129,12 @@ module crn_tb_rank_chk
     return 1'b1;
   endfunction
 
-  // Pending banks of a set in the mask of k cycles ago
+  // Pending banks of a set as seen by the candidate of k cycles ago, which
+  // is the mask of k + 2 cycles ago
   function automatic int set_pending(input int k, input int rank, input int set);
     int n;
     n = 0;
-    for (int g = 0; g < BANKS / SETS; g++) n += int'(pend_hist[k-1][rank*BANKS+g*SETS+set]);
+    for (int g = 0; g < BANKS / SETS; g++) n += int'(pend_hist[k+1][rank*BANKS+g*SETS+set]);
     return n;
   endfunction
 
@@ -412,7 +415,7 @@ module crn_tb_rank_chk
         if (set_pending(CHOICE_TO, r, t_set) == 0) n_choice_clean <= n_choice_clean + 1;
         if (!t_ok) begin
           do_fail($sformatf(
-                  "REFsb set %0d of rank %0d (owed %0d, DUE_LEVEL %0d, round %b) has %0d pending banks; two cycles earlier pending per set %0d %0d %0d %0d, ages %0d %0d %0d %0d",
+                  "REFsb set %0d of rank %0d (owed %0d, DUE_LEVEL %0d, round %b) has %0d pending banks; four cycles earlier pending per set %0d %0d %0d %0d, ages %0d %0d %0d %0d",
                   t_set, r, owed_hist[CHOICE_TO-1][r], crn_tb.u_model.due_level(r),
                   round_hist[CHOICE_TO-1][r], set_pending(CHOICE_TO, r, t_set),
                   set_pending(CHOICE_TO, r, 0), set_pending(CHOICE_TO, r, 1),
