@@ -150,15 +150,14 @@ worst over all paths, ports included.
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 Run         Cells   Area (um2)  WC setup     WC hold     BC setup     BC hold     Unrouted  Router DRC
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
-base        43,015  5,482.5     +355.0 ps    +65.5 ps    +605.8 ps    +26.7 ps    0         0
-trk_pipe    13,224  2,951.2     +180.6 ps    +57.8 ps    +528.3 ps    +25.2 ps    0         0
-vrr_gen     6,167   794.0       +156.3 ps    +65.9 ps    +542.6 ps    +20.2 ps    0         0
+base        43,346  5,542.3     +366.8 ps    +65.7 ps    +632.4 ps    +29.2 ps    0         0
+trk_pipe    12,625  2,917.3     +327.6 ps    +45.8 ps    +592.4 ps    +19.3 ps    0         0
+vrr_gen     6,329   800.2       +139.4 ps    +71.5 ps    +589.1 ps    +23.6 ps    0         0
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 
-The vrr_gen row was measured on the current RTL by ``make pnr-layout-vrr_gen``
-and its netlist proved equal by ``make pnr-eq-vrr_gen``. The base and trk_pipe
-rows come from the previous RTL and have not been repeated since the changes
-to the accounting unit and the VRR generator of section 2.
+Every row was measured on the release revision by one run of ``make pnr``,
+which took 272 seconds on six cores for the three layouts and their
+equivalence proofs.
 
 Each routed netlist was proved equal to the RTL of its top. The table pipeline
 holds 13 register-file macros, which are compared at their pins.
