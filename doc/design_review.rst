@@ -141,8 +141,8 @@ S2    All-bank mode, owed = 4, a commit to per-bank mode. A          medium    A
       class-1 REFab loaded in the load cycle reaches a per-bank                load, so a REFab reaches a per-bank rank only as the start
       rank and blocks all 32 banks. With RFM_ALL_BANK set an                   refresh (section 3.3).
       RFMab gets there the same way.
-S3    Per-bank mode, FORCE_LEVEL 12, PULLIN_MAX 2. An idle rank      medium    A REFsb is also due once an open set's age reaches FORCE_LEVEL,    refresh unit bench, per_bank_reads_2x,
-      pulls in to owed = -8, then every bank stays pending.                    and takes the oldest open set, as long as the rest of the round    sequencer SVA
+S3    Per-bank mode, FORCE_LEVEL 12, PULLIN_MAX 2. An idle rank      medium    A REFsb is also due once an open set's age reaches FORCE_LEVEL,    sequencer proof a_due_oldest, refresh
+      pulls in to owed = -8, then every bank stays pending.                    and takes the oldest open set, as long as the rest of the round    unit bench, rank checker set choice
       Nothing is due below owed 8, by when the oldest age is 16,               stays within the pull-in limit (sections 6.3 and 6.4).
       so the whole round goes out forced and drains 8 banks at a
       time without a request having been withheld.

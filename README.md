@@ -201,12 +201,14 @@ The figures of the runs are listed below. Slack is the worst over all paths.
 
 | Run | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|
-| base | 43,015 | 5,482.5 | +355.0 ps | +65.5 ps | +605.8 ps | +26.7 ps | 0 | 0 |
-| trk_pipe | 13,224 | 2,951.2 | +180.6 ps | +57.8 ps | +528.3 ps | +25.2 ps | 0 | 0 |
-| vrr_gen | 5,552 | 728.0 | +57.1 ps | +59.4 ps | +460.9 ps | +15.9 ps | 0 | 0 |
+| base | 43,346 | 5,542.3 | +366.8 ps | +65.7 ps | +632.4 ps | +29.2 ps | 0 | 0 |
+| trk_pipe | 12,625 | 2,917.3 | +327.6 ps | +45.8 ps | +592.4 ps | +19.3 ps | 0 | 0 |
+| vrr_gen | 6,329 | 800.2 | +139.4 ps | +71.5 ps | +589.1 ps | +23.6 ps | 0 | 0 |
 
 The pass criteria are every net routed, no router DRC violation and no
-negative setup or hold slack at either corner. Every run meets them (`make pnr`).
+negative setup or hold slack at either corner. Every run meets them. One run
+of `make pnr` on this revision produced every figure above, with the
+equivalence proofs, in 272 seconds on six cores.
 
 | Check | Target | Result |
 |---|---|---|
