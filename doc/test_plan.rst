@@ -332,31 +332,26 @@ cycles around the load.
 5. Results
 ==========
 
-The figures below were measured by ``make coverage`` with JOBS=3, with the
-exclusions of ``dv/coverage/exclusions.txt``. In that run 82 tests passed, none
-failed, and the two tests of the known-issues list failed for their listed
-reasons.
+The figures below were measured by ``make coverage`` in ``.ci/run`` on a
+clean clone of the release revision, with the exclusions of
+``dv/coverage/exclusions.txt``. In that run 137 tests passed, none failed,
+and the four tests of the known-issues list failed for their listed reasons.
 
 =========================  ======  ================================  =================
 Figure                     Target  Measured                          Make target
 =========================  ======  ================================  =================
-Base build, lines          90 %    100.0 % (782 of 782)              ``make coverage``
-Base build, branches       90 %    100.0 % (306 of 306)              ``make coverage``
-Tracker build, lines       90 %    99.5 % (1,034 of 1,039)           ``make coverage``
-Tracker build, branches    90 %    99.5 % (381 of 383)               ``make coverage``
-Cover points               all     70 of 71 hit, 2 unreachable       ``make coverage``
+Base build, lines          90 %    100.0 % (843 of 843)              ``make coverage``
+Base build, branches       90 %    100.0 % (328 of 328)              ``make coverage``
+Tracker build, lines       90 %    99.8 % (1,133 of 1,135)           ``make coverage``
+Tracker build, branches    90 %    99.5 % (412 of 414)               ``make coverage``
+Cover points               all     76 of 76 hit, 2 unreachable       ``make coverage``
 =========================  ======  ================================  =================
 
-The cover point that was not hit is c_trk_normalize. Normalization needs about
-16 x 2\ :sup:`15` table updates of one bank, which the tracker unit bench's
-normalize test makes in 4,800,000 cycles. With coverage that bench ran at
-about 1,500 cycles per second, so the test is in the long list. The table
-pipeline bench's normalize test was written for the point after this run. Run
-alone with ``COVERAGE=1``, it passed in 18 s over 4,238,520 cycles, and
-``make coverage-report`` on its data counts c_trk_normalize hit. The figures
-of the table have not been measured again with it. The tracker build misses the OPENING to DISABLED transition of the
-credit timer, which only the base build's cov_rank_life reaches, and the
-normalization step of the table pipeline.
+Every cover point is hit, c_trk_normalize by the table pipeline bench's
+normalize test. The tracker build misses the OPENING to DISABLED transition
+of the credit timer, which only the base build's cov_rank_life reaches, and
+the else arm of the tracker-build RFM threshold select in the accounting unit,
+which the base build takes.
 
 The exclusions are the zero-length OPENING arm, the saturation of the balance
 at 127 and -128 and of a set's age at 63 in the credit timer, and the RAM

@@ -154,37 +154,47 @@ is at least that figure for the traffic they see. Section 4.9 of
 The figures below were measured on this revision. Each row names the make
 target and test that produced it. Targets are the requirement figures. In CI
 the test list runs once, inside `make coverage`, and the test figures below
-come from that run; `make test` runs the same list without coverage.
+come from that run of `.ci/run` on a clean clone of this revision; `make test`
+runs the same list without coverage.
 
 | Figure | Target | Measured | Target and test |
 |---|---|---|---|
 | REFab per rank in 30,720,000 cycles at TREFI 3,750.0 | exactly 8,192 | 8,192 on each of 4 ranks | `make test-long`, window_64ms_ab |
 | per-bank rounds per rank in the same span | exactly 8,192 | 8,192 (32,768 REFsb) on each rank | `make test-long`, window_64ms_pb |
-| refresh-busy time, saturated all-bank, 1x, TREFI 3,744 | 4.49 % +/- 0.05 | 4.486 % to 4.488 % per rank (seeds 1 and 2) | `make test`, busy_fraction_1x |
-| refresh-busy time, saturated all-bank, 2x | 8.97 % +/- 0.05 | 8.974 % per rank | `make test`, busy_fraction_2x |
-| ACT requests blocked by refresh, per-bank mode, random reads at 1x | at most 2 % | 1.47 % of 153,654 | `make test`, per_bank_reads |
-| cycles with every bank of an active per-bank rank blocked | none | none | `make test`, per_bank_reads, dr3_pb_backlog |
-| RAA count, one bank, every bank of a rank, and all ranks hammered at one ACT per 22 cycles | never above RAA_MMT | never above RAA_MMT | `make test`, rfm_hammer, rfm_hammer_rank, rfm_hammer_all |
-| refresh-busy time, saturated all-bank, 1x, tracker build with hot rows | 4.49 % +/- 0.05 | 4.487 % to 4.488 % per rank, 30,902 VRRs in the run | `make test`, busy_fraction_1x (tracker) |
-| ACT requests blocked by refresh, per-bank mode, random reads at 1x, tracker build with hot rows | at most 2 % | 1.17 % of 237,269 | `make test`, per_bank_reads (tracker) |
-| cycles with every bank of an active per-bank rank blocked, tracker build, tracker blocks included | none | none | `make test`, per_bank_reads (tracker) |
-| RAA count, all ranks hammered, tracker build with hot rows | never above RAA_MMT | never above RAA_MMT (192) | `make test`, rfm_hammer_all (tracker) |
-| highest RAA count, R = 4 with RFM withheld (tracker build) | at most RAA_MMT (48) | 48 | `make test`, dr1_vrr_ceiling |
-| rows over the device threshold, 16 aggressors per bank with decoys | none | none | `make test`, hot_rows |
-| VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.85 % mean, 0.92 % worst bank | `make test`, vrr_overhead |
-| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (790 of 790), 100.0 % branches (310 of 310) | `make coverage` |
-| line and branch coverage of the RTL, tracker build | 90 % each | 99.8 % lines (1,047 of 1,049), 99.7 % branches (388 of 389) | `make coverage` |
-| cover points of `doc/test_plan.rst` | every point hit | 71 of 71 hit, 2 more listed unreachable with their reason | `make coverage` |
+| refresh-busy time, saturated all-bank, 1x, TREFI 3,744 | 4.49 % +/- 0.05 | 4.4864 % to 4.4880 % per rank (seeds 1 and 2) | `make coverage`, busy_fraction_1x |
+| refresh-busy time, saturated all-bank, 2x | 8.97 % +/- 0.05 | 8.9742 % to 8.9744 % per rank | `make coverage`, busy_fraction_2x |
+| ACT requests blocked by refresh, per-bank mode, random reads at 1x | at most 2 % | 1.455 % of 153,408 | `make coverage`, per_bank_reads |
+| ACT requests blocked by refresh, per-bank mode, random reads at 2x | at most 2 % | 2.987 % of 153,772 and 2.929 % of 154,176 (seeds 1 and 2), missed | `make coverage`, per_bank_reads_2x |
+| cycles with every bank of an active per-bank rank blocked | none | none | `make coverage`, per_bank_reads, per_bank_reads_2x, dr3_pb_backlog |
+| RAA count, one bank, every bank of a rank, and all ranks hammered at one ACT per 22 cycles | never above RAA_MMT | never above RAA_MMT (192) | `make coverage`, rfm_hammer, rfm_hammer_rank, rfm_hammer_all |
+| refresh-busy time, saturated all-bank, 1x, tracker build with hot rows | 4.49 % +/- 0.05 | 4.4865 % to 4.4878 % per rank, 2,604 VRRs in the run | `make coverage`, busy_fraction_1x (tracker) |
+| ACT requests blocked by refresh, per-bank mode, random reads at 1x, tracker build with hot rows | at most 2 % | 1.162 % of 239,115 and 1.152 % of 240,105 (seeds 1 and 2) | `make coverage`, per_bank_reads (tracker) |
+| ACT requests blocked by refresh, per-bank mode, random reads at 2x, tracker build with hot rows | at most 2 % | 2.334 % of 235,949, missed | `make coverage`, per_bank_reads_2x (tracker) |
+| cycles with every bank of an active per-bank rank blocked, tracker build, tracker blocks included | none | none | `make coverage`, per_bank_reads (tracker) |
+| RAA count, all ranks hammered, tracker build with hot rows | never above RAA_MMT | never above RAA_MMT (192) | `make coverage`, rfm_hammer_all (tracker) |
+| highest RAA count, R = 4 with RFM withheld (tracker build) | at most RAA_MMT (48) | 48 (seeds 1 and 2) | `make coverage`, dr1_vrr_ceiling |
+| rows over the device threshold, 16 aggressors per bank with decoys, TRK_GAP 2 | none | none (largest count 639 and 638, 4,203 and 4,242 with VRRs ignored) | `make coverage`, hot_rows |
+| rows over the device threshold, the same at TRK_GAP 255 | none | none (largest count 833 and 797) | `make coverage`, hot_rows_gap_max |
+| VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.0000 % and 0.0007 % mean, 0.046 % worst bank (seeds 1 and 2) | `make coverage`, vrr_overhead |
+| VRR bank-busy time, uniform random traffic, 1.89 ACT per cycle (the scheduler model's highest rate) | under 1 % | 0.0007 % and 0.0014 % mean, 0.046 % worst bank (seeds 1 and 2) | `make coverage`, vrr_overhead_max |
+| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (843 of 843), 100.0 % branches (328 of 328) | `make coverage` |
+| line and branch coverage of the RTL, tracker build | 90 % each | 99.8 % lines (1,133 of 1,135), 99.5 % branches (412 of 414) | `make coverage` |
+| cover points of `doc/test_plan.rst` | every point hit | 76 of 76 hit, 2 more listed unreachable with their reason | `make coverage` |
 | mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 25 killed, 4 proved equivalent, 1 waived (m30) | `make mutants` |
-| proofs | every task passes | 56 of 56 SymbiYosys tasks, and 15 of 15 simulator runs of their SVA | `make formal` |
-| setup slack at 480 MHz, ASAP7 slow corner, base build | >= 0 | +3.7 ps (estimate with layout wires), 38,673 cells | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, tracker build | >= 0 | +43.4 ps (estimate with layout wires), 119,803 cells | `make synth` |
+| proofs | every task passes | 57 of 57 SymbiYosys tasks, and 15 of 15 simulator runs of their SVA | `make formal` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build, estimate after repair | >= 0 | +7.8 ps, 38,904 cells | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build, estimate after repair | >= 0 | +0.3 ps, 118,026 cells | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build, ideal clocks before repair | >= 0 | -43.1 ps (missed) | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build, ideal clocks before repair | >= 0 | -35.0 ps (missed) | `make synth` |
 
-Synthesis reports two figures. The one in the table is its estimate with
-layout wires after its repair step. The other is the ideal-clock slack before
-repair: +9.7 ps for the base build and -203.5 ps for the tracker build. The
-worst path of the tracker build runs from RAA_MMT through the VRR eligibility
-of the accounting unit into the candidate row of the victim generator.
+Synthesis reports two figures: its estimate with layout wires after its
+repair step, and the ideal-clock slack of the netlist before repair. The
+tracker build's worst path before repair ran through the VRR eligibility of
+the accounting unit into the victim generator (-203.5 ps in revision 0.9). It
+now leaves the accounting unit from a register and enters the victim
+generator as a one-hot mask, and the worst paths of both builds lie in the
+base logic (`doc/layout.rst` section 2). The base build and both tracker units
+have positive setup slack at both corners after layout (section 6).
 
 ## 6. Layout and netlist checks
 
@@ -218,87 +228,128 @@ equivalence proofs, in 272 seconds on six cores.
 
 ## 7. Release status
 
-Release 1.0 needs every feature, no known data corruption or hang, and the
-layout, equivalence and netlist checks run on the release revision. This
-revision is 0.9 because two known issues of section 8 stand against a
-release: the engine-only reset in per-bank mode can repeat a same-bank set
-within the DRAM's refresh round, and the tracker's activation bound protects
-only devices whose threshold is above the N/16 term of section 11.7 of the
-interface specification.
+This revision is 1.0. A release needs every feature, no known data corruption
+or hang, and the release checks run on the release revision. Every feature of
+section 2 is built in both builds. The one known case of wrong refresh, a
+same-bank set repeated within the DRAM's round after a reset of the engine
+alone, is fixed by the start REFab (design review L4), and no known issue of
+section 8 corrupts data or hangs. `make synth` on both builds, `make pnr` with
+its equivalence proofs and `make netlist-checks` ran on this revision, with
+the results of sections 5 and 6, and so did `.ci/run` on a clean clone (below).
 
-`.ci/run` on a clean clone of this revision, with an empty HOME, passed in
-32 minutes 5 seconds on an 8-core machine and used 10,839 seconds of
-processor time (user and system). It was not run on 2 cores. By its processor
-time alone it needs at least 90 minutes there, which is inside the 120-minute
-limit of a CI run but leaves little room.
+Three targets are missed and listed in section 8: the 2 % limit on ACT
+requests blocked by refresh at 2x in per-bank mode, 480 MHz in synthesis with
+ideal clocks before repair (both builds meet it in the estimate after repair,
+and the base build and the tracker units after layout), and a CI run of 75 minutes on a 2-core machine.
+
+`.ci/run` on a clean clone of this revision, with an empty HOME, passed on an
+8-core machine in 29 minutes 46 seconds and used 13,255 seconds of processor
+time (user and system): 267 passed, 0 failed, with the four known issues of
+`dv/tests/known_issues.txt` failing for their listed reasons. On two cores
+(`taskset -c 0,1`) a clean-clone run was stopped after 42 minutes 15 seconds
+with a third of its coverage step done. By its processor time alone it needs
+at least 110 minutes there, against the 75 minutes aimed at and close to the
+120-minute limit of a CI run (section 8).
 
 ## 8. Known issues
 
 Each line gives the issue and its reason. Tests that fail for a listed reason
 stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
 
-- `reset_traffic` seed 2 of the tracker build fails. After an engine-only
-  reset in per-bank mode the engine starts with an empty round (section 7.2
-  of the interface specification), while the DRAM's round still holds the
-  sets refreshed before the reset, so the rank checker sees set 1 of rank 0
-  refreshed twice in one DRAM round. The specification has no rule for a
-  partial device round after a reset of the engine alone. A fix that was not
-  built is to make the first refresh after the conservative start in
-  per-bank mode a REFab, which completes the device's round.
-- The tracker's activation bound contains the growth of the table minimum
-  (bank ACTs / 16) since a row's last mitigation, as derived in
-  `doc/tracker.rst`. Over a full 64 ms window at the maximum ACT rate that term
-  is about 87,000, so the tracker protects only devices whose threshold is
-  above it. The tests set the threshold from the bound for their own length.
+- `per_bank_reads_2x` fails the 2 % limit on ACT requests blocked by refresh:
+  2.987 % and 2.929 % (base, seeds 1 and 2) and 2.334 % (tracker, seed 1). No
+  cycle has every bank of a rank blocked. At 2x each bank is inside a REFsb
+  window for 63 of every 1,872 cycles (3.37 %). The pending mask steers a
+  REFsb away from queued requests, but random arrivals during the window
+  cannot be foreseen, and they alone come to about 2.8 % of ACT requests at 2x
+  (1.4 % at 1x) whatever set is chosen. Postponing a due REFsb until a set has
+  nothing pending (section 6.4 of the interface specification) did not move
+  the figure.
+- Neither build meets 480 MHz in `make synth` with ideal clocks before repair:
+  -43.1 ps (base) and -35.0 ps (tracker), against +7.8 ps and +0.3 ps in the
+  estimate after repair, and positive setup slack at both corners after
+  layout (section 6). The tracker build's earlier worst path through `vrr_ok`
+  was removed in two steps (from -203.5 ps to -80.7 ps to -35.0 ps). The
+  remaining worst paths are the credit timer's accumulator wrap, a 24-stage
+  carry chain (base), and the accounting unit's issue event through two adder
+  chains to the guard's blocked register (tracker). `doc/layout.rst` section
+  3 gives the paths.
+- Six inputs of the tracker units are not driven straight from a register in
+  the full build, and their arrival at the unit pins was not measured, so the
+  625 ps input delay of the unit layout runs is not justified by a
+  measurement for them (`doc/layout.rst` section 2). The full build is timed
+  whole in `make synth-tracker` only.
+- The tracker's activation bound contains the growth of the table minimum,
+  *N* / 16, which follows from the specified 16-entry table. At the fastest
+  legal traffic it is about 87,000 over a 64 ms window, so the tracker
+  protects only devices whose threshold is above the figures of section 4.
+  Up to 16 rows of one bank activated in turn stay within TRK_GAP of the
+  table minimum and are not mitigated at all, and only this term covers them.
+- At the reset TRK_GAP (2) uniform random traffic makes almost no
+  mitigations, so `vrr_overhead` and `vrr_overhead_max` pass with a wide
+  margin and say little about the cost of a VRR. With TRK_GAP = 0 the
+  arithmetic of the test gives about 2.2 % at the highest rate, which was not
+  run.
 - `refresh_pullin_zero` (refresh unit testbench) fails. It drives
   PULLIN_MAX = 0, which the register unit refuses, because settling from a
   balance of 1 ends at -3.
-- The 2 % limit on ACT requests blocked by refresh is met at 1x only. At 2x the
-  REFsb windows alone cover 3.4 % of each bank's time, and a run with random
-  rates measured 2.19 %.
-- The VRR overhead target has no stated traffic level. At the reset values
-  the VRR busy time is about 1.53 times the ACT rate per bank per cycle, so
-  the 1 % line is crossed at about one ACT per 153 cycles per bank.
-- The two 64 ms tests run in the team simulator only (`make test-long`, about
-  10 to 14 minutes each). The Verilator build of the full testbench runs at
+- The two 64 ms tests run in the team simulator only (`make test-long`, 27
+  minutes each in the 8-core CI run of section 7). The Verilator build of the full testbench runs at
   about 7,000 cycles per second, so one 64 ms test would take it over an hour.
 - In Verilator the ACT-lane logic and the accounting and guard logic behind
   it are evaluated at both clock edges, because test sequences write settings
-  of the scheduler model and Verilator evaluates that logic whenever a
-  process resumes. One evaluation per cycle would save about an eighth of the
-  run time.
+  of the scheduler model from a process that also waits on the falling edge.
+  A cycle-identical fix needs those writes moved to a rising-edge process and
+  three forced signals removed from the tests.
 - The tracker keeps one ACT per rank per cycle: of two ACTs to one rank in one
   cycle (a protocol error) lane 1 is not entered into the table.
 - In the tracker build the top-level tests of the base build run with TRK_EN
-  set at the reset TRK_PERIOD and BLAST_RADIUS and three hot banks per rank
-  (`+TRK_OFF` turns this off). Under VRR overload the tracker can hold every
-  bank that refresh leaves free (section 11.3 of the interface
+  set at the reset TRK_PERIOD, BLAST_RADIUS and TRK_GAP and three hot banks
+  per rank (`+TRK_OFF` turns this off). Under VRR overload the tracker can
+  hold every bank that refresh leaves free (section 11.3 of the interface
   specification), so the rank checker counts cycles with every bank of a rank
-  blocked with the tracker's help, and only `per_bank_reads` fails on them.
-- A VRR activation cancelled by a lane ACT, a VRR queued at self-refresh entry
-  or at disable, and a ROW_MAX commit are reached by the tracker unit tests
-  but not by a top-level test.
+  blocked with the tracker's help, and only `per_bank_reads` treats them as a
+  failure.
+- In Verilator `$assertoff` turns off every assertion whatever its scope
+  argument. `dr10_spacing_error` therefore turns off only the lane-rule checks
+  that its injected ACTs break, through the enables of the tracker's port
+  checker and of the injected rank's table-pipeline checker. That cut is
+  coarser than one assertion: it also covers the other lane's spacing check,
+  the one-ACT-per-rank check and one queue check of that rank.
+- The arbiter's proof and unit testbench hold the commit request low, so the
+  rule that no refresh or RFM of the old set is loaded after a commit load is
+  checked by the arbiter's SVA and `mode_commit_cycle` only. The victim
+  generator's proof takes the one-hot issued mask and the encoded bank as
+  agreeing; the tracker SVA `a_vrr_banks` checks that in simulation.
+- No test raises `shadow_moved` at the tracker top. The rule that hides a VRR
+  candidate in a cycle whose shadow RAA_MMT has changed is checked by the
+  accounting testbench (the flag) and a tracker assertion (the hiding).
 - Mutant row m30 (reset value of a tracker pipeline register that is read
   only with a valid bit cleared by the same reset) is waived: its equivalence
   proof did not finish. The other 29 rows are killed by their tests or proved
   equivalent (`dv/mutants/README.rst`).
 - The bounded-balance proof of the credit timer runs at a reduced TREFI
-  (16.0 to 17.0 cycles, per-bank task at 32.0); at full scale it did not
-  finish. The proofs and their reductions are listed in `formal/README.rst`.
+  (16.0 to 17.0 cycles, per-bank task at 32.0), and the period-end proof of
+  the table pipeline at counts below 16; at full scale they did not finish.
+  The proofs and their reductions are listed in `formal/README.rst`.
 - Coverage exclusions, each with its reason, are in
   `dv/coverage/exclusions.txt`. The balance saturation at 127 and the age
   saturation at 63 in the credit timer are reachable only by a scheduler that
   breaks the urgent rule for many slots, and the specification gives no value
   for them.
-- dr10_spacing_error turns two tracker assertions off with `$assertoff` over
-  its error window. In Verilator no cover point of the block was counted over
-  that window, so the other assertions are probably off there too.
-- The tracker units' layout runs time the input `vrr_ok` at 30 % of the
-  period, which the full design has not been shown to meet. Its path is the
-  worst of the full tracker build in synthesis.
 - The gate-level checks run without timing on typical-corner cell models, one
   test and one seed, without the bound assertions.
-- CI fits a 2-core machine only with little room (section 7). Most of its
-  processor time goes to the coverage build and run of both top-level
-  testbenches, the 30 mutant builds, the 64 ms tests and the 32 bank tasks of
-  the guard proof.
+- CI does not fit a 2-core machine in 75 minutes. `.ci/run` on a clean clone
+  of this revision under `taskset -c 0,1` (`nproc` reports 2) was stopped
+  after 42 minutes 15 seconds, with lint and elab passed and 49 of the 148
+  runs of `make coverage` done. The coverage build of the tracker testbench
+  alone took 1,648 seconds there, beside the base tests and the 64 ms tests.
+  The 8-core run used 13,255 seconds of processor time, so on two cores it
+  needs at least 110 minutes, close to the 120-minute limit of a CI run. This revision's changes (proof files sharing one job
+  server, processor-time limits, one compiler cache for every build including
+  the mutant copies, the guard proof on bitwuzla, and coverage counted over the
+  RTL alone) cut the processor time of the steps measured alone, and no second
+  attempt was made. The largest remaining items are the tracker coverage
+  build, the both-edge evaluation above, and the 64 ms tests running beside
+  the coverage build.
+
