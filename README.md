@@ -12,7 +12,7 @@ and, in the tracker build, follows hot rows and issues victim-row refresh (VRR).
 It hands commands to the command scheduler over one valid/ready port and drives
 a per-bank blocked mask back to it. Registers sit on APB4.
 
-This revision is 0.9. It is not release 1.0, for the reasons in section 7.
+This revision is release 1.0. Section 7 gives its checks and the targets it misses.
 
 The interface, registers and every ordering rule are specified in
 `doc/interface.rst`. The hot-row tracker and its activation bound are described
