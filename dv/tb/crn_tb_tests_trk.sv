@@ -126,6 +126,15 @@ module crn_tb_tests_trk
     repeat (n) @(posedge clk);
   endtask
 
+  task automatic wait_disabled(input int r);
+    int limit;
+    limit = now() + 10_000;
+    while (crn_tb.u_model.state[r] != S_DISABLED) begin
+      if (now() > limit) crn_tb.fail($sformatf("rank %0d not disabled", r));
+      @(posedge clk);
+    end
+  endtask
+
   function automatic int row_key(input int fb, input int row);
     return fb * (1 << 18) + row;
   endfunction
@@ -1260,7 +1269,6 @@ module crn_tb_tests_trk
   // (OPENING, conservative start)
   task automatic t_trk_disable();
     int r;
-    int limit;
     cfg = mc_cfg();
     mc_start(cfg, 300_000);
     for (int k = 0; k < 6; k++) begin
@@ -1268,11 +1276,7 @@ module crn_tb_tests_trk
       cyc(6000 + rnd(6000));
       mc_wait(r, 1'b0, 20_000);
       crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS & ~4'(1 << r)});
-      limit = now() + 10_000;
-      while (crn_tb.u_model.state[r] != S_DISABLED) begin
-        if (now() > limit) crn_tb.fail($sformatf("rank %0d not disabled", r));
-        @(posedge clk);
-      end
+      wait_disabled(r);
       cyc(100 + rnd(3000));
       crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS});
       crn_tb.u_tests.wait_active(4'(1 << r), 2000);
@@ -1489,7 +1493,6 @@ module crn_tb_tests_trk
   // trk_vrr_disable_queue: RANK_EN cleared while a VRR waits, then set again
   task automatic t_trk_vrr_disable_queue();
     int r;
-    int limit;
     queue_start(400_000);
     cyc(5000);
     for (int k = 0; k < 12; k++) begin
@@ -1499,11 +1502,7 @@ module crn_tb_tests_trk
         crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS & ~4'(1 << r)});
         accept_before_settling(k % 3 != 2);
       join
-      limit = now() + 10_000;
-      while (crn_tb.u_model.state[r] != S_DISABLED) begin
-        if (now() > limit) crn_tb.fail($sformatf("rank %0d not disabled", r));
-        @(posedge clk);
-      end
+      wait_disabled(r);
       cyc(100 + rnd(2000));
       crn_tb.u_tests.wr(A_RANK_EN, {28'b0, MC_RANKS});
       crn_tb.u_tests.wait_active(4'(1 << r), 2000);
