@@ -49,16 +49,6 @@ if command -v ccache > /dev/null; then
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
-# One compiler cache for every build of a run, the mutant copies included. It
-# keeps each object under a hash of its preprocessed source and options, so a
-# build takes from it every object that an earlier build compiled the same,
-# the Verilator run-time library above all.
-if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$ROOT/build/ccache}
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-fi
-
 ERROR_PATTERN='^(\[[0-9]+\] )?(%Error|%Fatal|ERROR|FATAL|Error:|Fatal:)'
 RESULT_PATTERN='^TEST [^ ]+ (PASSED|FAILED)'
 
