@@ -40,8 +40,8 @@ export BASE_F TRACKER_F TRACKER_TB_F TB_F UNIT_DIR TEST_LIST KNOWN_ISSUES LINT_W
 .PHONY: ci lint test mutants clean
 
 # The coverage run is the test list itself, built with coverage, so ci runs
-# it in place of test
-ci: lint elab coverage test-long formal mutants
+# it in place of test. The steps are in the order in which .ci/run starts them.
+ci: test-long coverage lint elab formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
