@@ -21,7 +21,10 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+free: smtbmc yices
+held: smtbmc boolector
+raise: smtbmc yices
+cover: smtbmc yices
 
 [script]
 free000: read_slang --no-implicit-memories -G TRACKED=0 crn_pkg.sv crn_cfg_if.sv crn_act_if.sv crn_issue_if.sv crn_cand_if.sv crn_rank_if.sv crn_block_if.sv crn_act_account.sv crn_act_account_formal.sv --top crn_act_account_formal
