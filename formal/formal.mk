@@ -6,8 +6,8 @@ FORMAL_SRC     := formal
 FORMAL_DIR     := $(BUILD_DIR)/formal
 FORMAL_JOBS    ?= $(JOBS)
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS  := crn_bank_guard crn_cmd_arbiter crn_credit_timer crn_credit_timer_bound \
-                  crn_act_account crn_refresh_seq crn_vrr_gen crn_trk_pipe
+FORMAL_PROOFS  := crn_credit_timer_bound crn_act_account crn_bank_guard crn_cmd_arbiter \
+                  crn_trk_pipe crn_vrr_gen crn_credit_timer crn_refresh_seq
 FORMAL_TESTS   := $(FORMAL_SRC)/sva_tests.txt
 FORMAL_KNOWN   := $(FORMAL_SRC)/known_issues.txt
 
@@ -38,6 +38,8 @@ formal: formal-proofs formal-sva
 #
 # The proof files run as the jobs of one make of FORMAL_JOBS jobs, whose job
 # server sby joins, so the tasks of every file share FORMAL_JOBS processes.
+# FORMAL_PROOFS lists the files with the longest tasks first, so that the
+# many short tasks of the guard fill the cores while those finish.
 formal-proofs:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=formal-%) || status=1; \
