@@ -50,11 +50,19 @@ record() {
 
 simulate() {
   local id=$1 dir=$2 test=$3
-  local build name seed record status seconds reason build_time
+  local build name seed record status seconds reason build_time list
   read -r build name seed <<< "$test"
   printf '%s\n' "$test" > "$dir/list.txt"
+
+  # Each Verilator output file compiles on its own. A build of one job
+  # otherwise joins them into one file, which the fault changes, and the
+  # cache could not serve the unchanged part of the model.
+  mkdir -p "$dir/lists"
+  for list in "$dir"/dv/unit/*.f "$dir/dv/tb.f"; do
+    { cat "$list"; printf '\n--output-groups 0\n'; } > "$dir/lists/${list##*/}"
+  done
   (cd "$dir" && JOBS=1 TEST_LIST=list.txt KNOWN_ISSUES=/dev/null TEST_OUT=build/run \
-    dv/run_tests.sh verilator > run.log 2>&1)
+    UNIT_DIR=lists TB_F=lists/tb.f dv/run_tests.sh verilator > run.log 2>&1)
 
   record=$dir/build/run/${build//:/_}/$name.$seed.result
   build_time=$(grep -oE '^BUILD FAILED .* after [0-9]+ s' "$dir/run.log" | grep -oE '[0-9]+ s$')
