@@ -163,8 +163,27 @@ export table out
 # -----------------------------------------------------------------------------
 # Rows in parallel
 # -----------------------------------------------------------------------------
+# The first row of each testbench builds it cold, and the rows after it take
+# most of their objects from the cache. Those first rows start first, the
+# proofs next and the short rows last, so that the cores stay busy to the
+# end and the cache is filled before the rows that need it.
+run_order() {
+  local id
+  for id in "${ids[@]}"; do
+    printf '%s\t%s\n' "$id" "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")"
+  done | awk -F'\t' '
+    $2 ~ /^waived/ { class = 3 }
+    $2 ~ /^eqy /   { class = 1 }
+    $2 !~ /^(waived|eqy )/ {
+      split($2, test, " ")
+      class = (test[1] in built) ? 2 : 0
+      built[test[1]] = 1
+    }
+    { print class "\t" NR "\t" $1 }' | sort -n -k1,1 -k2,2 | cut -f3
+}
+
 start=$(date +%s)
-printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} bash -c 'run_limited "$0"' {}
+run_order | xargs -r -P "$jobs" -I{} bash -c 'run_limited "$0"' {}
 
 # -----------------------------------------------------------------------------
 # Summary
