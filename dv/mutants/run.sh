@@ -50,11 +50,19 @@ record() {
 
 simulate() {
   local id=$1 dir=$2 test=$3
-  local build name seed record status seconds reason build_time
+  local build name seed record status seconds reason build_time list
   read -r build name seed <<< "$test"
   printf '%s\n' "$test" > "$dir/list.txt"
+
+  # Each Verilator output file compiles on its own. A build of one job
+  # otherwise joins them into one file, which the fault changes, and the
+  # cache could not serve the unchanged part of the model.
+  mkdir -p "$dir/lists"
+  for list in "$dir"/dv/unit/*.f "$dir/dv/tb.f"; do
+    { cat "$list"; printf '\n--output-groups 0\n'; } > "$dir/lists/${list##*/}"
+  done
   (cd "$dir" && JOBS=1 TEST_LIST=list.txt KNOWN_ISSUES=/dev/null TEST_OUT=build/run \
-    dv/run_tests.sh verilator > run.log 2>&1)
+    UNIT_DIR=lists TB_F=lists/tb.f dv/run_tests.sh verilator > run.log 2>&1)
 
   record=$dir/build/run/${build//:/_}/$name.$seed.result
   build_time=$(grep -oE '^BUILD FAILED .* after [0-9]+ s' "$dir/run.log" | grep -oE '[0-9]+ s$')
@@ -155,8 +163,27 @@ export table out
 # -----------------------------------------------------------------------------
 # Rows in parallel
 # -----------------------------------------------------------------------------
+# The first row of each testbench builds it cold, and the rows after it take
+# most of their objects from the cache. Those first rows start first, the
+# proofs next and the short rows last, so that the cores stay busy to the
+# end and the cache is filled before the rows that need it.
+run_order() {
+  local id
+  for id in "${ids[@]}"; do
+    printf '%s\t%s\n' "$id" "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")"
+  done | awk -F'\t' '
+    $2 ~ /^waived/ { class = 3 }
+    $2 ~ /^eqy /   { class = 1 }
+    $2 !~ /^(waived|eqy )/ {
+      split($2, test, " ")
+      class = (test[1] in built) ? 2 : 0
+      built[test[1]] = 1
+    }
+    { print class "\t" NR "\t" $1 }' | sort -n -k1,1 -k2,2 | cut -f3
+}
+
 start=$(date +%s)
-printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} bash -c 'run_limited "$0"' {}
+run_order | xargs -r -P "$jobs" -I{} bash -c 'run_limited "$0"' {}
 
 # -----------------------------------------------------------------------------
 # Summary
