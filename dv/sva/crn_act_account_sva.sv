@@ -126,7 +126,26 @@ module crn_act_account_sva
   // Per-bank reference and counter assertions
   // ---------------------------------------------------------------------------
   // Rank and bank of each generate block are constants, so the per-cycle work
-  // holds no division and no loop.
+  // holds no division and no loop. Each block sets its bit of the mismatch
+  // vectors, and each rule is asserted once over all banks, because every
+  // assertion evaluation costs the simulator two calls to its assertion
+  // controls.
+  logic  [      TOTAL_BANKS-1:0] step_wrong;
+  logic  [      TOTAL_BANKS-1:0] ceiling_wrong;
+  logic  [      TOTAL_BANKS-1:0] vrr_ok_wrong;
+  logic  [      TOTAL_BANKS-1:0] raise_wrong;
+  wide_t                         expect_q      [TOTAL_BANKS];
+  logic  [        RAA_WIDTH-1:0] count_before_q[TOTAL_BANKS];
+  wide_t                         acts_q        [TOTAL_BANKS];
+  logic  [      TOTAL_BANKS-1:0] vrr_q;
+
+  function automatic int first_bank(input logic [TOTAL_BANKS-1:0] banks);
+    for (int b = 0; b < TOTAL_BANKS; b++) begin
+      if (banks[b]) return b;
+    end
+    return -1;
+  endfunction
+
   for (genvar b = 0; b < TOTAL_BANKS; b++) begin : g_bank
     localparam int R = b / BANKS;
     localparam int BANK = b % BANKS;
@@ -151,11 +170,7 @@ module crn_act_account_sva
     logic                 rule_break;
     logic [GAP_WIDTH-1:0] gap_q;
     logic                 excused_q;
-    wide_t                expect_q;
-    logic [RAA_WIDTH-1:0] count_before_q;
     logic                 at_ceiling_q;
-    wide_t                acts_q;
-    logic                 vrr_q;
 
     // Reference count: decrement first, floored at zero, then ACTs and VRR
     always_comb begin
@@ -220,41 +235,21 @@ module crn_act_account_sva
 
     // Previous-cycle views
     always_ff @(posedge clk) begin
-      expect_q       <= expect_count;
-      count_before_q <= count_q[b];
-      acts_q         <= acts;
-      vrr_q          <= vrr_now;
-      expect_vrr_ok_q <= expect_vrr_ok;
+      expect_q[b]       <= expect_count;
+      count_before_q[b] <= count_q[b];
+      acts_q[b]         <= acts;
+      vrr_q[b]          <= vrr_now;
+      expect_vrr_ok_q   <= expect_vrr_ok;
       at_ceiling_q   <= past_valid_q && !held[R] && !rule_break && !excused_q &&
                         (count >= ceiling[R]) && (count >= ceiling_held[R]);
     end
 
-    a_count_step :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid_q |-> count == expect_q);
-
-    a_ceiling_next :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      block.ceiling_next[b] == expect_ceiling);
-
-    // Eligibility is registered: checked on this cycle, shown in the next
-    a_vrr_ok :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid_q |-> vrr_ok[b] == expect_vrr_ok_q);
+    assign step_wrong[b]    = count != expect_q[b];
+    assign ceiling_wrong[b] = block.ceiling_next[b] != expect_ceiling;
+    assign vrr_ok_wrong[b]  = vrr_ok[b] != expect_vrr_ok_q;
 
     // Nothing but a rule-breaking ACT raises a count at the ceiling in force
-    a_no_raise :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (past_valid_q && at_ceiling_q) |-> (count_q[b] <= count_before_q))
-    else
-      $error(
-          "bank %0d raised at the ceiling from %0d to %0d, ACTs %0d, VRR %0b",
-          b,
-          count_before_q,
-          count_q[b],
-          acts_q,
-          vrr_q
-      );
+    assign raise_wrong[b]   = at_ceiling_q && (count_q[b] > count_before_q[b]);
 
     c_dec_with_act :
     cover property (@(posedge clk) disable iff (!rst_n) dec_with_act && !held[R]);
@@ -262,6 +257,49 @@ module crn_act_account_sva
     c_saturated :
     cover property (@(posedge clk) disable iff (!rst_n) saturated && !held[R]);
   end
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> step_wrong == '0)
+  else
+    $error(
+        "bank %0d count %0d, expected %0d",
+        first_bank(step_wrong),
+        count_q[first_bank(step_wrong)],
+        expect_q[first_bank(step_wrong)]
+    );
+
+  a_ceiling_next :
+  assert property (@(posedge clk) disable iff (!rst_n) ceiling_wrong == '0)
+  else
+    $error(
+        "bank %0d ceiling_next %0b, expected %0b",
+        first_bank(ceiling_wrong),
+        block.ceiling_next[first_bank(ceiling_wrong)],
+        !block.ceiling_next[first_bank(ceiling_wrong)]
+    );
+
+  // Eligibility is registered: checked on this cycle, shown in the next
+  a_vrr_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> vrr_ok_wrong == '0)
+  else
+    $error(
+        "bank %0d vrr_ok %0b, expected %0b",
+        first_bank(vrr_ok_wrong),
+        vrr_ok[first_bank(vrr_ok_wrong)],
+        !vrr_ok[first_bank(vrr_ok_wrong)]
+    );
+
+  a_no_raise :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> raise_wrong == '0)
+  else
+    $error(
+        "bank %0d raised at the ceiling from %0d to %0d, ACTs %0d, VRR %0b",
+        first_bank(raise_wrong),
+        count_before_q[first_bank(raise_wrong)],
+        count_q[first_bank(raise_wrong)],
+        acts_q[first_bank(raise_wrong)],
+        vrr_q[first_bank(raise_wrong)]
+    );
 
   // ---------------------------------------------------------------------------
   // Candidate assertions
