@@ -92,16 +92,37 @@ module crn_bank_guard_sva
   end
 
   // A lone command on a closed bank blocks it for exactly the W-1 cycles
-  // after the handshake.
-  for (genvar b = 0; b < TOTAL_BANKS; b++) begin : g_lone
-    localparam int R = b / BANKS;
-    localparam int BANK = b % BANKS;
+  // after the handshake. Asserted once over all banks, because every
+  // assertion evaluation costs the simulator two calls to its assertion
+  // controls.
+  logic [TOTAL_BANKS-1:0] lone;
+  logic [TOTAL_BANKS-1:0] lone_q;
 
-    a_lone_window :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      hs && (req_rank == RANK_WIDTH'(R)) && req_banks[BANK] && !open_now[b]
-      |=> window[b] && blocked[b]);
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_lone
+    assign lone[r*BANKS+:BANKS] = (hs && (req_rank == RANK_WIDTH'(r))) ?
+        req_banks & ~open_now[r*BANKS+:BANKS] : '0;
   end
+
+  always_ff @(posedge clk) begin
+    lone_q <= lone;
+  end
+
+  function automatic int first_bank(input logic [TOTAL_BANKS-1:0] banks);
+    for (int b = 0; b < TOTAL_BANKS; b++) begin
+      if (banks[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  a_lone_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lone != '0) |=> (lone_q & ~(window & blocked)) == '0)
+  else
+    $error(
+        "rank %0d bank %0d not in its window after a lone command",
+        first_bank(lone_q & ~(window & blocked)) / BANKS,
+        first_bank(lone_q & ~(window & blocked)) % BANKS
+    );
 
   // ---------------------------------------------------------------------------
   // Blocked mask
