@@ -39,6 +39,13 @@ module crn_hot_row_tracker_sva
 
   localparam int AGE_WIDTH = $clog2(TRK_ACT_SPACING + 1);
 
+  function automatic int first_bank(input logic [BANKS-1:0] banks);
+    for (int b = 0; b < BANKS; b++) begin
+      if (banks[b]) return b;
+    end
+    return -1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Lane rules the table pipeline relies on
   // ---------------------------------------------------------------------------
@@ -134,7 +141,12 @@ module crn_hot_row_tracker_sva
     // Mitigations across rank state and configuration changes
     // -------------------------------------------------------------------------
     // Victims left per bank, counted from the mitigation alone: each issued
-    // VRR takes one, TRK_EN clears them, and nothing else changes them.
+    // VRR takes one, TRK_EN clears them, and nothing else changes them. Each
+    // rule is asserted once over the rank's banks, because every assertion
+    // evaluation costs the simulator two calls to its assertion controls.
+    logic [BANKS-1:0] left_some;
+    logic [BANKS-1:0] made_here;
+
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       localparam int LeftWidth = $clog2(VICTIMS + 1);
 
@@ -143,9 +155,11 @@ module crn_hot_row_tracker_sva
       logic                 taken;
       logic                 made;
 
-      assign taken      = vrr_valid[r] && (vrr_bank == BANK_WIDTH'(b)) && (left_q != '0);
-      assign made       = mit_valid[r] && (mit_bank[r] == BANK_WIDTH'(b));
-      assign left_after = left_q - LeftWidth'(taken);
+      assign taken        = vrr_valid[r] && (vrr_bank == BANK_WIDTH'(b)) && (left_q != '0);
+      assign made         = mit_valid[r] && (mit_bank[r] == BANK_WIDTH'(b));
+      assign left_after   = left_q - LeftWidth'(taken);
+      assign left_some[b] = left_after != '0;
+      assign made_here[b] = made;
 
       always_ff @(posedge clk) begin
         if (!rst_n || !trk_en[r]) begin
@@ -157,23 +171,33 @@ module crn_hot_row_tracker_sva
         end
       end
 
-      a_victims_fixed :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       trk_en[r] |-> (pending[r][b] == (left_after != '0)));
-
-      a_hold_until_last_victim :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       (trk_en[r] && hold_q[b] && (left_after != '0) && !made)
-                       |-> hold_next[r*BANKS+b]);
-
-      a_hold_only_pending :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       hold_next[r*BANKS+b] |-> (made || (left_after != '0)));
-
       c_pending_off_active :
       cover property (@(posedge clk) disable iff (!rst_n)
                       trk_en[r] && !active[r] && (left_q != '0));
     end
+
+    a_victims_fixed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     trk_en[r] |-> (pending[r] == left_some))
+    else
+      $error("rank %0d bank %0d pending %0b, victims left %0b", r,
+             first_bank(pending[r] ^ left_some), pending[r][first_bank(pending[r] ^ left_some)],
+             left_some[first_bank(pending[r] ^ left_some)]);
+
+    a_hold_until_last_victim :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     trk_en[r] |-> ((hold_q & left_some & ~made_here
+                                     & ~hold_next[r*BANKS+:BANKS]) == '0))
+    else
+      $error("rank %0d bank %0d hold released with victims left", r,
+             first_bank(hold_q & left_some & ~made_here & ~hold_next[r*BANKS+:BANKS]));
+
+    a_hold_only_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (hold_next[r*BANKS+:BANKS] & ~(made_here | left_some)) == '0)
+    else
+      $error("rank %0d bank %0d held with no victim left", r,
+             first_bank(hold_next[r*BANKS+:BANKS] & ~(made_here | left_some)));
   end
 
 endmodule
