@@ -37,6 +37,10 @@ module crn_tb_rank_chk
   logic [           3:0] round_done      [     RANKS];
   int                    refab_end       [     RANKS];
 
+  // Latest window end of each rank, so that the per-bank window checks run
+  // only while a window of the rank is open
+  int                    rank_win_end    [     RANKS];
+
   // ---------------------------------------------------------------------------
   // Port history
   // ---------------------------------------------------------------------------
@@ -226,6 +230,7 @@ module crn_tb_rank_chk
     for (int r = 0; r < RANKS; r++) begin
       round_done[r]  = '0;
       refab_end[r]   = 0;
+      rank_win_end[r] = 0;
       pb_check_q[r]  = 1'b0;
       last_ref_hs[r]   = -100;
       last_hs_cycle[r] = -100;
@@ -259,6 +264,7 @@ module crn_tb_rank_chk
   int                    t_rank;
   int                    t_count;
   bit                    t_new;
+  bit                    pb_now          [     RANKS];
 
   always @(posedge clk) begin : step
 
@@ -505,6 +511,7 @@ module crn_tb_rank_chk
           end
         end
       end
+      if ((req_banks != '0) && (cycle + w > rank_win_end[r])) rank_win_end[r] <= cycle + w;
       case (cmd)
         C_REFAB: begin
           n_refab[r]    <= n_refab[r] + 1;
@@ -559,17 +566,21 @@ module crn_tb_rank_chk
         last_act[t_bank] <= cycle;
       end
     end
-    for (int b = 0; b < FLAT_BANKS; b++) begin
-      if (win_open(b) && !blocked[b]) begin
-        do_fail($sformatf(
-                "rank %0d bank %0d not blocked inside its %s window ending %0d",
-                b >> 5,
-                b & 31,
-                cmd_name(
-                    win_kind[b]
-                ),
-                win_end[b]
-                ));
+    for (int k = 0; k < RANKS; k++) begin
+      if (cycle < rank_win_end[k]) begin
+        for (int b = k * BANKS; b < (k + 1) * BANKS; b++) begin
+          if (win_open(b) && !blocked[b]) begin
+            do_fail($sformatf(
+                    "rank %0d bank %0d not blocked inside its %s window ending %0d",
+                    b >> 5,
+                    b & 31,
+                    cmd_name(
+                        win_kind[b]
+                    ),
+                    win_end[b]
+                    ));
+          end
+        end
       end
     end
 
@@ -600,11 +611,25 @@ module crn_tb_rank_chk
     // tracker can hold the other banks too (section 11.3), so a rank with
     // every bank blocked only with the tracker's help is counted, not failed,
     // and the read test checks that count.
-    for (int b = 0; b < FLAT_BANKS; b++) begin
-      any_now[b] = blocked[b] && (crn_tb.u_model.raa[b] < crn_tb.u_model.active[b>>5].raa_mmt) &&
-          !(win_open(b) && ((win_kind[b] == C_REFAB) || (win_kind[b] == C_RFMAB)));
-      soft_now[b] = any_now[b] && !crn_tb.u_model.trk_cause(b) &&
-          !(win_open(b) && (win_kind[b] == C_VRR));
+    // A start REFab drains all 32 banks of a per-bank rank until its window
+    // takes over (section 4.3). The masks are read only in the next cycle of
+    // a rank under this check, so they are built for those ranks alone.
+    for (int k = 0; k < RANKS; k++) begin
+      pb_now[k] = rst_n && (crn_tb.u_model.state[k] == S_ACTIVE) &&
+          (crn_tb.u_model.active[k].ref_per_bank != 0) &&
+          (crn_tb.u_model.last_state_chg[k] < cycle - 3) && !crn_tb.u_model.start_pend[k] &&
+          (crn_tb.u_model.start_hs[k] < cycle - 2);
+      any_now[k*BANKS+:BANKS]  = '0;
+      soft_now[k*BANKS+:BANKS] = '0;
+      if (pb_now[k]) begin
+        for (int b = k * BANKS; b < (k + 1) * BANKS; b++) begin
+          any_now[b] = blocked[b] &&
+              (crn_tb.u_model.raa[b] < crn_tb.u_model.active[b>>5].raa_mmt) &&
+              !(win_open(b) && ((win_kind[b] == C_REFAB) || (win_kind[b] == C_RFMAB)));
+          soft_now[b] = any_now[b] && !crn_tb.u_model.trk_cause(b) &&
+              !(win_open(b) && (win_kind[b] == C_VRR));
+        end
+      end
     end
     for (int k = 0; k < RANKS; k++) begin
       t_count = $countones(soft_blocked_q[k*BANKS+:BANKS]);
@@ -625,12 +650,7 @@ module crn_tb_rank_chk
               "%0d banks of ACTIVE per-bank rank %0d blocked in cycle %0d", t_count, k, cycle - 1));
         end
       end
-      // A start REFab drains all 32 banks of a per-bank rank until its window
-      // takes over (section 4.3)
-      pb_check_q[k] <= rst_n && (crn_tb.u_model.state[k] == S_ACTIVE) &&
-          (crn_tb.u_model.active[k].ref_per_bank != 0) &&
-          (crn_tb.u_model.last_state_chg[k] < cycle - 3) && !crn_tb.u_model.start_pend[k] &&
-          (crn_tb.u_model.start_hs[k] < cycle - 2);
+      pb_check_q[k] <= pb_now[k];
     end
     for (int k = CHOICE_DEPTH - 1; k > 0; k--) begin
       pend_hist[k] <= pend_hist[k-1];
