@@ -52,11 +52,14 @@ module crn_bank_guard_sva
       end
     end else begin
       now_q <= now_q + 1'b1;
-      for (int r = 0; r < NUM_RANKS; r++) begin
+
+      // Only the handshaken rank's banks can move, so the others are not
+      // visited
+      if (hs) begin
         for (int bank = 0; bank < BANKS; bank++) begin
-          if (hs && (req_rank == RANK_WIDTH'(r)) && req_banks[bank]
-              && (now_q + STAMP_WIDTH'(length) - 1 > end_q[r*BANKS+bank])) begin
-            end_q[r*BANKS+bank] <= now_q + STAMP_WIDTH'(length) - 1;
+          if (req_banks[bank]
+              && (now_q + STAMP_WIDTH'(length) - 1 > end_q[int'(req_rank)*BANKS+bank])) begin
+            end_q[int'(req_rank)*BANKS+bank] <= now_q + STAMP_WIDTH'(length) - 1;
           end
         end
       end
