@@ -860,7 +860,7 @@ module crn_tb_model
   // Read by the checkers: the hold block of this cycle, the last cycle a
   // bank was held, and the last cycle a VRR to the bank was in the output
   // register
-  bit       trk_hold_q       [FLAT_BANKS];
+  bit       [FLAT_BANKS-1:0] trk_hold_q;
   int       trk_hold_last    [FLAT_BANKS];
   int       trk_resv_last    [FLAT_BANKS];
 
@@ -1404,13 +1404,17 @@ module crn_tb_model
   int trk_b;
   bit trk_urgent_q;
 
+  // The hold block of the next cycle, written to trk_hold_q as a whole,
+  // because the simulator queues each nonblocking write to an array element
+  bit [FLAT_BANKS-1:0] trk_hold_n;
+
   always @(posedge clk) begin : trk_step
     if (TRACKER_EN) begin
       if (!rst_n) begin
         for (int r = 0; r < RANKS; r++) trk_clear(r);
         trk_ev_valid = 1'b0;
         for (int l = 0; l < LANES; l++) trk_lane_valid[l] = 1'b0;
-        for (int b = 0; b < FLAT_BANKS; b++) trk_hold_q[b] <= 1'b0;
+        trk_hold_q <= '0;
         for (int r = 0; r < RANKS; r++) begin
           trk_state_q[r]     = S_DISABLED;
           trk_cfg_q[r]       = cfg_reset();
@@ -1437,9 +1441,10 @@ module crn_tb_model
                       ));
             end
           end
-          trk_hold_q[f] <= trk_held[f/BANKS][f%BANKS] && (trk_victims[f/BANKS][f%BANKS].size() != 0);
+          trk_hold_n[f] = trk_held[f/BANKS][f%BANKS] && (trk_victims[f/BANKS][f%BANKS].size() != 0);
           if (trk_held[f/BANKS][f%BANKS]) trk_hold_last[f] <= cycle;
         end
+        trk_hold_q <= trk_hold_n;
 
         // A VRR at the port is the first victim left of its bank, and it is
         // urgent only for a held bank or a settling rank
