@@ -28,7 +28,6 @@ module crn_tb_sched
   int                     traffic;
   logic            [ 3:0] rank_mask;
   int                     arrival_permille;
-  int                     ready_mode;
   int                     burst_max;
   int                     burst_permille;
   int                     accept_permille;
@@ -40,15 +39,59 @@ module crn_tb_sched
   int                     inject_bank;
   int                     inject_row;
 
-  // Lanes set by a test at a clock edge, in place of the model's own, for as
-  // long as drive_en is set. Setting them at the edge, not forcing the ports
-  // in mid-cycle, keeps the design to one evaluation per cycle.
+  // The lanes and the ready output are combinational, so everything they
+  // read is written at the rising edge by the step below, never by a test
+  // process. A write or a force from a test process makes the simulator
+  // evaluate the design's logic behind the lanes a second time in each
+  // cycle. Tests ask through the tasks further down, at a rising edge, and
+  // the step takes the request at that edge, as it would a nonblocking write.
+  int                     ready_mode;
+  int                     ready_set;
+  bit                     ready_new;
+
+  // Lanes set by a test, in place of the model's own, for as long as
+  // drive_en is set
   bit                     drive_en;
   logic            [ 1:0] drive_valid;
   logic            [ 1:0] [ 1:0] drive_rank;
   logic            [ 1:0] [ 4:0] drive_bank;
   logic            [ 1:0] [17:0] drive_row;
   bit                     drive_injected;
+  bit                     drive_en_set;
+  logic            [ 1:0] drive_valid_set;
+  logic            [ 1:0] [ 1:0] drive_rank_set;
+  logic            [ 1:0] [ 4:0] drive_bank_set;
+  logic            [ 1:0] [17:0] drive_row_set;
+  bit                     drive_injected_set;
+
+  // Injected lane-0 ACT, latched with the request
+  int                     inj_rank_q;
+  int                     inj_bank_q;
+  int                     inj_row_q;
+
+  // Ready held low and the urgent count held at zero, the way a scheduler
+  // that breaks the urgent rule would. Armed at an edge, the hold starts in
+  // the first cycle that shows the armed kind of urgent request (HOLD_URGENT
+  // any, HOLD_URGENT_REF a refresh) and lasts hold_len cycles, or until a
+  // stop when hold_len is -1.
+  localparam int HOLD_URGENT = 1;
+  localparam int HOLD_URGENT_REF = 2;
+
+  int                     hold_arm;
+  int                     hold_len;
+  int                     hold_left;
+  int                     hold_arm_set;
+  int                     hold_len_set;
+  bit                     hold_new;
+  bit                     hold_stop;
+  logic                   hold_fire;
+  logic                   holding;
+
+  // Rows of hot banks put on the lanes in the tracker tests, copied from the
+  // tracker tests' row patterns at every edge while hot_on is set
+  bit                     hot_on;
+  bit                     hot_valid         [FLAT_BANKS];
+  logic            [17:0] hot_row           [FLAT_BANKS];
 
   // ---------------------------------------------------------------------------
   // Queues and bank state
@@ -100,7 +143,11 @@ module crn_tb_sched
     for (int b = 0; b < BANKS; b++) begin
       if (req_banks[b] && (cycle < last_act[int'(req_rank)*BANKS+b] + T_RC)) closed = 1'b0;
     end
-    if (ready_mode == READY_HIGH) req_ready = 1'b1;
+    hold_fire = (hold_arm != 0) && req_valid && req_urgent &&
+        ((hold_arm == HOLD_URGENT) || cmd_is_ref(int'(req_cmd)));
+    holding = (hold_left != 0) || hold_fire;
+    if (holding) req_ready = 1'b0;
+    else if (ready_mode == READY_HIGH) req_ready = 1'b1;
     else if (!req_valid || !closed) req_ready = 1'b0;
     else if (req_urgent) req_ready = (urgent_count + 1 >= urgent_target);
     else req_ready = intent_plain && ((ready_mode == READY_COOP) || accept_q);
@@ -113,9 +160,9 @@ module crn_tb_sched
     end
     if (inject_now) begin
       act_valid[0] = 1'b1;
-      act_rank[0]  = 2'(inject_rank);
-      act_bank[0]  = 5'(inject_bank);
-      act_row[0]   = 18'(inject_row);
+      act_rank[0]  = 2'(inj_rank_q);
+      act_bank[0]  = 5'(inj_bank_q);
+      act_row[0]   = 18'(inj_row_q);
     end
     act_injected = inject_now;
     if (drive_en) begin
@@ -125,7 +172,45 @@ module crn_tb_sched
       act_row      = drive_row;
       act_injected = drive_injected;
     end
+    if (hot_on) begin
+      for (int l = 0; l < LANES; l++) begin
+        if ((l == 0) && act_injected) act_row[l] = 18'(inj_row_q);
+        else if (hot_valid[int'(act_rank[l])*BANKS+int'(act_bank[l])]) begin
+          act_row[l] = hot_row[int'(act_rank[l])*BANKS+int'(act_bank[l])];
+        end else act_row[l] = cand_row[l];
+      end
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Requests of the tests
+  // ---------------------------------------------------------------------------
+  task automatic set_ready(input int mode);
+    ready_set = mode;
+    ready_new = 1'b1;
+  endtask
+
+  task automatic set_drive(input bit en, input logic [1:0] valid, input logic [1:0][1:0] rank,
+                           input logic [1:0][4:0] bank, input logic [1:0][17:0] row,
+                           input bit injected);
+    drive_en_set       = en;
+    drive_valid_set    = valid;
+    drive_rank_set     = rank;
+    drive_bank_set     = bank;
+    drive_row_set      = row;
+    drive_injected_set = injected;
+  endtask
+
+  task automatic arm_hold(input int kind, input int len);
+    hold_arm_set = kind;
+    hold_len_set = len;
+    hold_new     = 1'b1;
+  endtask
+
+  // The hold ends after the cycle in which this is called
+  task automatic stop_hold();
+    hold_stop = 1'b1;
+  endtask
 
   function automatic int rand_below(input int n);
     rng = rng_step(rng);
@@ -157,12 +242,31 @@ module crn_tb_sched
     inject_rank       = 0;
     inject_bank       = 0;
     inject_row        = 0;
+    ready_set         = READY_COOP;
+    ready_new         = 1'b0;
     drive_en          = 1'b0;
     drive_valid       = '0;
     drive_rank        = '0;
     drive_bank        = '0;
     drive_row         = '0;
     drive_injected    = 1'b0;
+    drive_en_set      = 1'b0;
+    drive_valid_set   = '0;
+    drive_rank_set    = '0;
+    drive_bank_set    = '0;
+    drive_row_set     = '0;
+    drive_injected_set = 1'b0;
+    inj_rank_q        = 0;
+    inj_bank_q        = 0;
+    inj_row_q         = 0;
+    hold_arm          = 0;
+    hold_len          = 0;
+    hold_left         = 0;
+    hold_arm_set      = 0;
+    hold_len_set      = 0;
+    hold_new          = 1'b0;
+    hold_stop         = 1'b0;
+    hot_on            = 1'b0;
     withhold_left     = 0;
     accept_q          = 1'b1;
     urgent_count      = 0;
@@ -180,6 +284,8 @@ module crn_tb_sched
       queue[b]    = 0;
       head_hit[b] = 1'b0;
       last_act[b] = -1000;
+      hot_valid[b] = 1'b0;
+      hot_row[b]  = '0;
     end
     for (int l = 0; l < LANES; l++) begin
       cand_valid[l] = 1'b0;
@@ -195,6 +301,7 @@ module crn_tb_sched
   // Step temporaries
   // ---------------------------------------------------------------------------
   bit                    hs;
+  int                    uc;
   int                    order      [RANKS];
   int                    lane;
   int                    first_lane;
@@ -209,6 +316,34 @@ module crn_tb_sched
   int                    t_pick;
 
   always @(posedge clk) begin : step
+
+    // Requests of the tests
+    if (ready_new) begin
+      ready_mode <= ready_set;
+      ready_new = 1'b0;
+    end
+    drive_en       <= drive_en_set;
+    drive_valid    <= drive_valid_set;
+    drive_rank     <= drive_rank_set;
+    drive_bank     <= drive_bank_set;
+    drive_row      <= drive_row_set;
+    drive_injected <= drive_injected_set;
+
+    // Ready hold: the count reads zero while held, as if forced
+    uc = holding ? 0 : urgent_count;
+    if (hold_fire && (hold_left == 0)) begin
+      hold_arm  <= 0;
+      hold_left <= (hold_len < 0) ? -1 : hold_len - 1;
+    end else if (hold_left > 0) hold_left <= hold_left - 1;
+    if (hold_stop) begin
+      hold_left <= 0;
+      hold_stop = 1'b0;
+    end
+    if (hold_new) begin
+      hold_arm <= hold_arm_set;
+      hold_len <= hold_len_set;
+      hold_new = 1'b0;
+    end
 
     hs = req_valid && req_ready;
     if (debug && (cycle % 2000 == 0)) begin
@@ -243,20 +378,25 @@ module crn_tb_sched
       end
     end
     inject_now <= inject_req;
-    if (inject_req) inject_req <= 1'b0;
+    if (inject_req) begin
+      inject_req <= 1'b0;
+      inj_rank_q <= inject_rank;
+      inj_bank_q <= inject_bank;
+      inj_row_q  <= inject_row;
+    end
 
     // Urgent bound, from the scheduler's side
     if (hs) begin
       n_accept <= n_accept + 1;
       if (req_urgent) begin
         n_urgent_accept <= n_urgent_accept + 1;
-        if (urgent_count + 1 > max_urgent_wait) max_urgent_wait <= urgent_count + 1;
+        if (uc + 1 > max_urgent_wait) max_urgent_wait <= uc + 1;
       end
       urgent_count  <= 0;
       urgent_target <= pick_target();
     end else if (req_valid && req_urgent) begin
-      urgent_count <= urgent_count + 1;
-      if (urgent_count + 1 >= URGENT_MAX) begin
+      urgent_count <= uc + 1;
+      if (uc + 1 >= URGENT_MAX) begin
         crn_tb.fail($sformatf(
                     "scheduler model: urgent %s not accepted in %0d cycles",
                     cmd_name(
@@ -266,6 +406,7 @@ module crn_tb_sched
                     ));
       end
     end else urgent_count <= 0;
+    if (holding) urgent_count <= 0;
 
     // Withholding bursts
     if (withhold_left > 0) withhold_left <= withhold_left - 1;

@@ -15,6 +15,18 @@ module crn_tb_tests
   int              seed;
   cfg_t            cfg;
 
+  // The engine reset is read by combinational logic of the design and of
+  // the checkers, so it changes only at the rising edge, taken from rst_set
+  // as a nonblocking write of the test would be
+  bit              rst_set;
+
+  initial begin
+    rst_set = 1'b0;
+    rst_n   = 1'b0;
+  end
+
+  always @(posedge clk) rst_n <= rst_set;
+
   // ---------------------------------------------------------------------------
   // Basic steps
   // ---------------------------------------------------------------------------
@@ -54,9 +66,9 @@ module crn_tb_tests
 
   task automatic reset_engine(input int n);
     @(posedge clk);
-    rst_n <= 1'b0;
+    rst_set = 1'b0;
     cyc(n);
-    rst_n <= 1'b1;
+    rst_set = 1'b1;
     cyc(2);
   endtask
 
@@ -132,7 +144,7 @@ module crn_tb_tests
     crn_tb.u_sched.traffic          <= traffic;
     crn_tb.u_sched.rank_mask        <= mask;
     crn_tb.u_sched.arrival_permille <= arrival;
-    crn_tb.u_sched.ready_mode       <= ready_mode;
+    crn_tb.u_sched.set_ready(ready_mode);
   endtask
 
   task automatic wait_sr_ack(input logic [3:0] ranks, input bit level, input int timeout);
@@ -583,7 +595,7 @@ module crn_tb_tests
     cyc(5000);
     sr_req <= 4'h0;
     wait_sr_ack(4'hF, 1'b0, 100);
-    crn_tb.u_sched.ready_mode <= READY_RANDOM;
+    crn_tb.u_sched.set_ready(READY_RANDOM);
     crn_tb.u_sched.burst_permille <= 2;
     crn_tb.u_sched.accept_permille <= 300;
     cyc(20_000);
@@ -657,7 +669,7 @@ module crn_tb_tests
     check_window_end(0, t, 300);
 
     // commit held by a waiting request of the rank, shadow write refused
-    crn_tb.u_sched.ready_mode <= READY_WITHHOLD;
+    crn_tb.u_sched.set_ready(READY_WITHHOLD);
     limit = now() + 40_000;
     while (!(crn_tb.req_valid && !crn_tb.req_urgent && (crn_tb.req_rank == 0))) begin
       if (now() > limit) crn_tb.fail("no waiting request of rank 0");
@@ -672,7 +684,7 @@ module crn_tb_tests
       crn_tb.u_apb.write_strb(A_TRFM, 32'h0040_00A0, 4'hF, err);
       if (!err) crn_tb.fail("shadow write accepted while a commit is pending");
     end else $display("request of rank 0 left the port mark the pending check");
-    crn_tb.u_sched.ready_mode <= READY_COOP;
+    crn_tb.u_sched.set_ready(READY_COOP);
     limit = now() + 20_000;
     forever begin
       rd(A_CTRL, d);
@@ -717,7 +729,7 @@ module crn_tb_tests
     end
     bank = int'(f % BANKS);
     @(posedge clk);
-    rst_n <= 1'b0;
+    rst_set = 1'b0;
     cyc(length);
     crn_tb.u_sched.inject_rank <= inject_rank;
     crn_tb.u_sched.inject_bank <= bank;
@@ -728,7 +740,7 @@ module crn_tb_tests
     @(posedge clk);
     crn_tb.u_sched.inject_req <= 1'b1;
     @(posedge clk);
-    rst_n <= 1'b1;
+    rst_set = 1'b1;
     wait fork;
     if (err || (d != ID_VALUE))
       crn_tb.fail($sformatf("ID read after reset 0x%08h err %0d", d, err));
@@ -819,11 +831,11 @@ module crn_tb_tests
     crn_tb.u_sched.urgent_mode <= URGENT_RANDOM;
     start(cfg, 4'hF);
     for (int k = 0; k < 5; k++) begin
-      crn_tb.u_sched.ready_mode <= READY_WITHHOLD;
+      crn_tb.u_sched.set_ready(READY_WITHHOLD);
       cyc(9000 + rnd(6000));
       mark = 0;
       for (int r = 0; r < RANKS; r++) mark += crn_tb.u_chk.n_refsb[r];
-      crn_tb.u_sched.ready_mode <= READY_COOP;
+      crn_tb.u_sched.set_ready(READY_COOP);
       cyc(2000);
       for (int r = 0; r < RANKS; r++) mark -= crn_tb.u_chk.n_refsb[r];
       $display("backlog release %0d: %0d REFsb in 2000 cycles", k, -mark);
@@ -1164,7 +1176,6 @@ module crn_tb_tests
   // Test selection
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n   = 1'b0;
     rate_2x = 4'h0;
     sr_req  = 4'h0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;

@@ -724,18 +724,18 @@ module crn_tb_tests_acc
   // call right after another leaves one cycle free between them.
   task automatic drive_acts(input logic [1:0] valid, input int f0, input int row0, input int f1,
                             input int row1, input bit injected);
+    logic [1:0][ 1:0] rank;
+    logic [1:0][ 4:0] bank;
+    logic [1:0][17:0] row;
+    rank = {2'(f1 / BANKS), 2'(f0 / BANKS)};
+    bank = {5'(f1 % BANKS), 5'(f0 % BANKS)};
+    row  = {18'(row1), 18'(row0)};
     if (crn_tb.u_sched.drive_en) @(posedge crn_tb.clk);
-    crn_tb.u_sched.drive_en       <= 1'b1;
-    crn_tb.u_sched.drive_valid    <= valid;
-    crn_tb.u_sched.drive_rank     <= {2'(f1 / BANKS), 2'(f0 / BANKS)};
-    crn_tb.u_sched.drive_bank     <= {5'(f1 % BANKS), 5'(f0 % BANKS)};
-    crn_tb.u_sched.drive_row      <= {18'(row1), 18'(row0)};
-    crn_tb.u_sched.drive_injected <= injected;
+    crn_tb.u_sched.set_drive(1'b1, valid, rank, bank, row, injected);
     @(posedge crn_tb.clk);
-    crn_tb.u_sched.drive_valid    <= 2'b00;
-    crn_tb.u_sched.drive_injected <= 1'b0;
+    crn_tb.u_sched.set_drive(1'b1, 2'b00, rank, bank, row, 1'b0);
     @(posedge crn_tb.clk);
-    crn_tb.u_sched.drive_en <= 1'b0;
+    crn_tb.u_sched.set_drive(1'b0, 2'b00, rank, bank, row, 1'b0);
   endtask
 
   function automatic logic [31:0] capture_word(input int lane, input int f, input int row);
@@ -791,7 +791,7 @@ module crn_tb_tests_acc
     int limit;
     int mode;
     mode = crn_tb.u_sched.ready_mode;
-    crn_tb.u_sched.ready_mode <= READY_WITHHOLD;
+    crn_tb.u_sched.set_ready(READY_WITHHOLD);
     demand(f, 400);
     limit = now() + 400 * T_RC;
     while (raa_of(
@@ -803,7 +803,7 @@ module crn_tb_tests_acc
       @(posedge crn_tb.clk);
     end
     demand(f, 0);
-    crn_tb.u_sched.ready_mode <= mode;
+    crn_tb.u_sched.set_ready(mode);
     cyc(2 * T_RC);
   endtask
 
@@ -937,12 +937,12 @@ module crn_tb_tests_acc
     rfm_need_en = 1'b1;
     for (int k = 0; k < 8; k++) begin
       // hot banks under random traffic, non-urgent requests withheld
-      crn_tb.u_sched.ready_mode <= READY_WITHHOLD;
+      crn_tb.u_sched.set_ready(READY_WITHHOLD);
       for (int i = 0; i < 12; i++) demand(rnd(2 * BANKS), 40 + rnd(150));
       cyc(6000 + rnd(6000));
 
       // the waiting request must go for the commit to load
-      crn_tb.u_sched.ready_mode <= READY_RANDOM;
+      crn_tb.u_sched.set_ready(READY_RANDOM);
 
       // lower or raise the ceiling below the live counts
       mmt_new = ((k % 2) == 0) ? 40 + rnd(60) : 150 + rnd(100);
@@ -958,7 +958,7 @@ module crn_tb_tests_acc
         if (now() > limit) crn_tb.fail("commit not loaded");
         @(posedge crn_tb.clk);
       end
-      crn_tb.u_sched.ready_mode <= READY_WITHHOLD;
+      crn_tb.u_sched.set_ready(READY_WITHHOLD);
       hot.delete();
       for (int f = 0; f < 2 * BANKS; f++) if (raa_of(f) >= mmt_new) hot.push_back(f);
       $display("commit %0d: RAA_MMT %0d loaded by cycle %0d, %0d banks at or above it", k, mmt_new,
@@ -1063,7 +1063,9 @@ module crn_tb_tests_acc
   // urgent_late
   // ---------------------------------------------------------------------------
   // The scheduler model would fail itself at the T_URGENT_MAX-th urgent
-  // cycle, so its ready and urgent counter are held here while it withholds.
+  // cycle, so its ready and urgent counter are held while it withholds, from
+  // the cycle in which the urgent request is seen to the falling edge at
+  // which the loop below ends.
   task automatic t_urgent_late();
     int          rank;
     int          cmd;
@@ -1077,13 +1079,12 @@ module crn_tb_tests_acc
     for (int k = 0; k < 3; k++) begin
       wr(A_IRQ_EN, 32'h20);
       limit = now() + 60_000;
+      crn_tb.u_sched.arm_hold(crn_tb.u_sched.HOLD_URGENT, URGENT_MAX + 5 + k * 20);
       forever begin
         @(negedge crn_tb.clk);
-        if (crn_tb.req_valid && crn_tb.req_urgent) break;
+        if (crn_tb.u_sched.hold_fire) break;
         if (now() > limit) crn_tb.fail("no urgent request");
       end
-      force crn_tb.req_ready = 1'b0;
-      force crn_tb.u_sched.urgent_count = 0;
       rank   = int'(crn_tb.req_rank);
       cmd    = int'(crn_tb.req_cmd);
       waited = 0;
@@ -1096,8 +1097,6 @@ module crn_tb_tests_acc
         crn_tb.fail("urgent request changed while withheld");
       end
       if (crn_tb.irq !== 1'b1) crn_tb.fail("irq low after URGENT_LATE");
-      release crn_tb.req_ready;
-      release crn_tb.u_sched.urgent_count;
       limit = now() + 2 * URGENT_MAX;
       while (crn_tb.req_valid && crn_tb.req_urgent) begin
         if (now() > limit) crn_tb.fail("late urgent request not accepted after the hold");

@@ -197,14 +197,13 @@ module crn_tb_tests_cov
     crn_tb.u_sched.urgent_mode <= URGENT_EXACT;
     start(cfg, 4'b0001);
     limit = now() + 40_000;
+    crn_tb.u_sched.arm_hold(crn_tb.u_sched.HOLD_URGENT_REF, -1);
     forever begin
       @(negedge crn_tb.clk);
-      if (crn_tb.req_valid && crn_tb.req_urgent && cmd_is_ref(int'(crn_tb.req_cmd))) break;
+      if (crn_tb.u_sched.hold_fire) break;
       if (now() > limit) crn_tb.fail("no forced refresh");
     end
     crn_tb.u_model.limit_check = 1'b0;
-    force crn_tb.req_ready = 1'b0;
-    force crn_tb.u_sched.urgent_count = 0;
     limit = now() + 8 * 3744;
     while (crn_tb.u_model.owed[0] <= 4 * cfg.postpone_max) begin
       if (now() > limit) crn_tb.fail("balance never passed its limit");
@@ -212,10 +211,11 @@ module crn_tb_tests_cov
     end
     $display("rank 0 balance %0d above the limit %0d at cycle %0d", crn_tb.u_model.owed[0],
              4 * cfg.postpone_max, now());
-    cyc(10);
-    release crn_tb.req_ready;
-    release crn_tb.u_sched.urgent_count;
-    crn_tb.u_sched.ready_mode <= READY_COOP;
+    // ready and the urgent count are free again at the tenth rising edge
+    cyc(9);
+    crn_tb.u_sched.stop_hold();
+    cyc(1);
+    crn_tb.u_sched.set_ready(READY_COOP);
     limit = now() + 20_000;
     while (crn_tb.u_model.owed[0] > 4 * cfg.postpone_max) begin
       if (now() > limit) crn_tb.fail("balance not back under its limit");

@@ -35,7 +35,7 @@ module crn_tb_tests_ref
   endtask
 
   task automatic ready(input int mode);
-    crn_tb.u_sched.ready_mode <= mode;
+    crn_tb.u_sched.set_ready(mode);
   endtask
 
   // Idle ranks with no RFM: a refresh takes every count to zero, so only

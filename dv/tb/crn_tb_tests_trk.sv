@@ -460,23 +460,14 @@ module crn_tb_tests_trk
     n_pat_acts = 0;
   endfunction
 
-  // Rows and queues of hot banks, set in the middle of the cycle after the
-  // scheduler model has picked its candidates
-  // The scheduler model picks random rows, so the rows of hot banks are
-  // forced onto the lanes. The scheduler model still picks banks and times.
-  logic [LANES-1:0][17:0] lane_rows;
-  int                     vrr_set;
+  // The scheduler model picks random rows, so the rows of hot banks are put
+  // on the lanes from the copy that the step below leaves in the scheduler
+  // model at every edge. The scheduler model still picks banks and times.
+  // The queues of hot banks are set in the middle of the cycle, after the
+  // scheduler model has picked its candidates.
+  int vrr_set;
 
   task automatic drive_hot();
-    int fb;
-    for (int l = 0; l < LANES; l++) begin
-      fb = int'(crn_tb.act_rank[l]) * BANKS + int'(crn_tb.act_bank[l]);
-      if ((l == 0) && crn_tb.act_injected) lane_rows[l] = 18'(crn_tb.u_sched.inject_row);
-      else if (pattern[fb] != P_NONE) lane_rows[l] = 18'(next_row[fb]);
-      else lane_rows[l] = crn_tb.u_sched.cand_row[l];
-    end
-    force crn_tb.act_row = lane_rows;
-
     // The scheduler model accepts a VRR only once the whole set of its bank
     // has been idle for tRC, but stops ACTs only to the VRR's own bank. The
     // other hot banks of that set are therefore paused while a VRR waits.
@@ -498,7 +489,6 @@ module crn_tb_tests_trk
     forever begin
       @(negedge clk);
       if (pat_on) drive_hot();
-      else release crn_tb.act_row;
     end
   end
 
@@ -608,6 +598,15 @@ module crn_tb_tests_trk
     end
 
     spacing_step();
+
+    // Hot rows for the lanes of the next cycle
+    if (pat_on || crn_tb.u_sched.hot_on) begin
+      crn_tb.u_sched.hot_on <= pat_on;
+      for (int b = 0; b < FLAT_BANKS; b++) begin
+        crn_tb.u_sched.hot_valid[b] <= (pattern[b] != P_NONE);
+        crn_tb.u_sched.hot_row[b]   <= 18'(next_row[b]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -1428,14 +1427,16 @@ module crn_tb_tests_trk
   endtask
 
   // From the falling edge of the event, accept in the cycle before SETTLING
-  // when asked to, then withhold again
+  // (the second cycle after the event's) when asked to, then withhold again.
+  // The scheduler model takes each request at the next rising edge, so each
+  // is made one falling edge ahead of the cycle that it concerns.
   task automatic accept_before_settling(input bit accept);
     if (accept) begin
       @(negedge clk);
+      crn_tb.u_sched.set_ready(READY_COOP);
       @(negedge clk);
-      crn_tb.u_sched.ready_mode = READY_COOP;
+      crn_tb.u_sched.set_ready(READY_WITHHOLD);
       @(negedge clk);
-      crn_tb.u_sched.ready_mode = READY_WITHHOLD;
     end
   endtask
 
