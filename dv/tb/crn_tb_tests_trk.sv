@@ -178,6 +178,7 @@ module crn_tb_tests_trk
     dev_radius       = c.blast_radius;
     dev_row_max      = c.row_max;
     dev_base         = base_of(c);
+    /*verilator unroll_disable*/
     for (int r = 0; r < RANKS; r++) begin
       dev_r_acts[r] = 0;
       dev_follow(r, c, 1'b1);
@@ -270,6 +271,7 @@ module crn_tb_tests_trk
   // emptied by TRK_EN counts as reset), and follow its active set
   function automatic void dev_cfg_step();
     cfg_t a;
+    /*verilator unroll_disable*/
     for (int r = 0; r < RANKS; r++) begin
       a = crn_tb.u_model.active[r];
       if (a.trk_en == 0) begin
@@ -302,6 +304,7 @@ module crn_tb_tests_trk
   function automatic void normal_refresh(input int fb);
     int g;
     g = ref_ptr[fb];
+    /*verilator unroll_disable*/
     for (int i = 0; i < ROWS_PER_REF; i++) begin
       if (g * ROWS_PER_REF + i <= dev_r_row_max[fb/BANKS]) take_snapshot(fb, g * ROWS_PER_REF + i, 1'b1);
     end
@@ -382,7 +385,9 @@ module crn_tb_tests_trk
     k       = pat_pos[fb] % 64;
     special = 1 + (period % 15);
     seen    = 0;
+    /*verilator unroll_disable*/
     for (int j = 0; j < 5; j++) begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < AGGRESSORS; i++) begin
         if ((j < 3) || ((j == 3) && (i != 0)) || ((j == 4) && (i == special))) begin
           if (seen == k) return agg_row[fb][i];
@@ -402,6 +407,7 @@ module crn_tb_tests_trk
         if (rnd(5) == 0) return decoy_row();
         p   = rnd(136);
         acc = 0;
+        /*verilator unroll_disable*/
         for (int i = 0; i < AGGRESSORS; i++) begin
           acc += i + 1;
           if (p < acc) return agg_row[fb][i];
@@ -435,6 +441,7 @@ module crn_tb_tests_trk
     pattern[fb] = kind;
     pat_pos[fb] = 0;
     base        = 64 + rnd(dev_row_max - 256);
+    /*verilator unroll_disable*/
     for (int i = 0; i < AGGRESSORS; i++) begin
       case (kind)
         // aggressors 4 apart, so that the middle row is a victim of two
@@ -540,6 +547,7 @@ module crn_tb_tests_trk
         s_cmd   = int'(crn_tb.req_cmd);
         s_banks = crn_tb.req_banks;
         if (cmd_is_ref(s_cmd)) begin
+          /*verilator unroll_disable*/
           for (int b = 0; b < BANKS; b++) if (s_banks[b]) normal_refresh(s_rank * BANKS + b);
         end else if (s_cmd == C_VRR) begin
           s_fb = s_rank * BANKS;
@@ -733,7 +741,9 @@ module crn_tb_tests_trk
     dev_clear(c);
     clear_patterns();
     hot_banks.delete();
+    /*verilator unroll_disable*/
     for (int r = 0; r < RANKS; r++) begin
+      /*verilator unroll_disable*/
       for (int k = 0; k < HOT_PER_RANK; k++) begin
         do fb = r * BANKS + rnd(BANKS); while (pattern[fb] != P_NONE);
         set_pattern(fb, kinds[rnd(7)]);
