@@ -178,6 +178,7 @@ module crn_tb_tests_trk
     dev_radius       = c.blast_radius;
     dev_row_max      = c.row_max;
     dev_base         = base_of(c);
+    /*verilator unroll_disable*/
     for (int r = 0; r < RANKS; r++) begin
       dev_r_acts[r] = 0;
       dev_follow(r, c, 1'b1);
@@ -270,6 +271,7 @@ module crn_tb_tests_trk
   // emptied by TRK_EN counts as reset), and follow its active set
   function automatic void dev_cfg_step();
     cfg_t a;
+    /*verilator unroll_disable*/
     for (int r = 0; r < RANKS; r++) begin
       a = crn_tb.u_model.active[r];
       if (a.trk_en == 0) begin
@@ -302,6 +304,7 @@ module crn_tb_tests_trk
   function automatic void normal_refresh(input int fb);
     int g;
     g = ref_ptr[fb];
+    /*verilator unroll_disable*/
     for (int i = 0; i < ROWS_PER_REF; i++) begin
       if (g * ROWS_PER_REF + i <= dev_r_row_max[fb/BANKS]) take_snapshot(fb, g * ROWS_PER_REF + i, 1'b1);
     end
@@ -382,7 +385,9 @@ module crn_tb_tests_trk
     k       = pat_pos[fb] % 64;
     special = 1 + (period % 15);
     seen    = 0;
+    /*verilator unroll_disable*/
     for (int j = 0; j < 5; j++) begin
+      /*verilator unroll_disable*/
       for (int i = 0; i < AGGRESSORS; i++) begin
         if ((j < 3) || ((j == 3) && (i != 0)) || ((j == 4) && (i == special))) begin
           if (seen == k) return agg_row[fb][i];
@@ -402,6 +407,7 @@ module crn_tb_tests_trk
         if (rnd(5) == 0) return decoy_row();
         p   = rnd(136);
         acc = 0;
+        /*verilator unroll_disable*/
         for (int i = 0; i < AGGRESSORS; i++) begin
           acc += i + 1;
           if (p < acc) return agg_row[fb][i];
@@ -435,6 +441,7 @@ module crn_tb_tests_trk
     pattern[fb] = kind;
     pat_pos[fb] = 0;
     base        = 64 + rnd(dev_row_max - 256);
+    /*verilator unroll_disable*/
     for (int i = 0; i < AGGRESSORS; i++) begin
       case (kind)
         // aggressors 4 apart, so that the middle row is a victim of two
@@ -460,23 +467,14 @@ module crn_tb_tests_trk
     n_pat_acts = 0;
   endfunction
 
-  // Rows and queues of hot banks, set in the middle of the cycle after the
-  // scheduler model has picked its candidates
-  // The scheduler model picks random rows, so the rows of hot banks are
-  // forced onto the lanes. The scheduler model still picks banks and times.
-  logic [LANES-1:0][17:0] lane_rows;
-  int                     vrr_set;
+  // The scheduler model picks random rows, so the rows of hot banks are put
+  // on the lanes from the copy that the step below leaves in the scheduler
+  // model at every edge. The scheduler model still picks banks and times.
+  // The queues of hot banks are set in the middle of the cycle, after the
+  // scheduler model has picked its candidates.
+  int vrr_set;
 
   task automatic drive_hot();
-    int fb;
-    for (int l = 0; l < LANES; l++) begin
-      fb = int'(crn_tb.act_rank[l]) * BANKS + int'(crn_tb.act_bank[l]);
-      if ((l == 0) && crn_tb.act_injected) lane_rows[l] = 18'(crn_tb.u_sched.inject_row);
-      else if (pattern[fb] != P_NONE) lane_rows[l] = 18'(next_row[fb]);
-      else lane_rows[l] = crn_tb.u_sched.cand_row[l];
-    end
-    force crn_tb.act_row = lane_rows;
-
     // The scheduler model accepts a VRR only once the whole set of its bank
     // has been idle for tRC, but stops ACTs only to the VRR's own bank. The
     // other hot banks of that set are therefore paused while a VRR waits.
@@ -498,7 +496,6 @@ module crn_tb_tests_trk
     forever begin
       @(negedge clk);
       if (pat_on) drive_hot();
-      else release crn_tb.act_row;
     end
   end
 
@@ -550,6 +547,7 @@ module crn_tb_tests_trk
         s_cmd   = int'(crn_tb.req_cmd);
         s_banks = crn_tb.req_banks;
         if (cmd_is_ref(s_cmd)) begin
+          /*verilator unroll_disable*/
           for (int b = 0; b < BANKS; b++) if (s_banks[b]) normal_refresh(s_rank * BANKS + b);
         end else if (s_cmd == C_VRR) begin
           s_fb = s_rank * BANKS;
@@ -608,6 +606,15 @@ module crn_tb_tests_trk
     end
 
     spacing_step();
+
+    // Hot rows for the lanes of the next cycle
+    if (pat_on || crn_tb.u_sched.hot_on) begin
+      crn_tb.u_sched.hot_on <= pat_on;
+      for (int b = 0; b < FLAT_BANKS; b++) begin
+        crn_tb.u_sched.hot_valid[b] <= (pattern[b] != P_NONE);
+        crn_tb.u_sched.hot_row[b]   <= 18'(next_row[b]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -734,7 +741,9 @@ module crn_tb_tests_trk
     dev_clear(c);
     clear_patterns();
     hot_banks.delete();
+    /*verilator unroll_disable*/
     for (int r = 0; r < RANKS; r++) begin
+      /*verilator unroll_disable*/
       for (int k = 0; k < HOT_PER_RANK; k++) begin
         do fb = r * BANKS + rnd(BANKS); while (pattern[fb] != P_NONE);
         set_pattern(fb, kinds[rnd(7)]);
@@ -1428,14 +1437,16 @@ module crn_tb_tests_trk
   endtask
 
   // From the falling edge of the event, accept in the cycle before SETTLING
-  // when asked to, then withhold again
+  // (the second cycle after the event's) when asked to, then withhold again.
+  // The scheduler model takes each request at the next rising edge, so each
+  // is made one falling edge ahead of the cycle that it concerns.
   task automatic accept_before_settling(input bit accept);
     if (accept) begin
       @(negedge clk);
+      crn_tb.u_sched.set_ready(READY_COOP);
       @(negedge clk);
-      crn_tb.u_sched.ready_mode = READY_COOP;
+      crn_tb.u_sched.set_ready(READY_WITHHOLD);
       @(negedge clk);
-      crn_tb.u_sched.ready_mode = READY_WITHHOLD;
     end
   endtask
 
