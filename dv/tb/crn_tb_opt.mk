@@ -11,11 +11,10 @@ OPT_FAST   = -O2 -flto
 OPT_GLOBAL = -O2 -flto
 LDFLAGS   += -O2 -flto=auto
 
-# The test sequences become one coroutine, and the tracker device model one
-# cycle function, each of about 100,000 lines. At -Os the compiler spends
-# minutes on each on one core, while the simulation spends little time in
-# them, so their classes are compiled at -O0 and outside the link-time
-# optimization. The precompiled header is built with the model's options and
+# The test sequences become one coroutine of about 180,000 lines. At -Os the
+# compiler spends minutes on it on one core, while the simulation spends
+# little time in it, so the test classes are compiled at -O0 and outside the
+# link-time optimization. The precompiled header is built with the model's options and
 # would be refused, so these files read the header itself.
 Vcrn_tb_crn_tb_tests%.o: OPT_FAST = -O0
 Vcrn_tb_crn_tb_tests%.o: VK_PCH_I_FAST = -include Vcrn_tb__pch.h

@@ -78,9 +78,11 @@ and `dv/tests/long.txt`.
 
 The test command is `make ci`. CI runs the same steps through `.ci/run`, which
 installs the Debian packages it needs, checks that the tools are on the PATH,
-starts `test-long` beside the other steps because it depends on none of them,
-and ends with one line `N passed, N failed` that adds up the closing lines of
-every step. Every step sizes its parallel jobs from `nproc`. The base build is
+and runs the steps in two lanes. One lane runs `test-long`, the longest runs
+of CI, from the start. The other runs `coverage`, then `lint` and `elab`, and
+then `formal` and `mutants` side by side. It ends with one line `N passed, N
+failed` that adds up the closing lines of every step. Every step sizes its
+parallel jobs from `nproc`. The base build is
 `rtl/base.f` and the tracker build is `rtl/tracker.f` with `TRACKER_EN=1`. The
 register-file macro model for simulation is `dv/models/fakeregfile_32x46.sv`;
 synthesis maps the RAM wrapper onto the ASAP7 macro instead.
@@ -89,7 +91,7 @@ The make targets are listed below.
 
 | Target | What it runs |
 |---|---|
-| `make ci` | `lint`, `elab`, `coverage`, `test-long`, `formal` and `mutants`: the command that CI runs |
+| `make ci` | `test-long`, `coverage`, `lint`, `elab`, `formal` and `mutants`: the command that CI runs |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both builds, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make elab` | synthesis elaboration check on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | every test in `dv/tests/list.txt` in Verilator with assertions on, from random initial state |
@@ -296,11 +298,6 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
 - The two 64 ms tests run in the team simulator only (`make test-long`, 27
   minutes each in the 8-core CI run of section 7). The Verilator build of the full testbench runs at
   about 7,000 cycles per second, so one 64 ms test would take it over an hour.
-- In Verilator the ACT-lane logic and the accounting and guard logic behind
-  it are evaluated at both clock edges, because test sequences write settings
-  of the scheduler model from a process that also waits on the falling edge.
-  A cycle-identical fix needs those writes moved to a rising-edge process and
-  three forced signals removed from the tests.
 - The tracker keeps one ACT per rank per cycle: of two ACTs to one rank in one
   cycle (a protocol error) lane 1 is not entered into the table.
 - In the tracker build the top-level tests of the base build run with TRK_EN
