@@ -125,22 +125,19 @@ module crn_act_account_sva
   // ---------------------------------------------------------------------------
   // Per-bank reference and counter assertions
   // ---------------------------------------------------------------------------
-  // The reference of every bank is computed once per clock edge from the
-  // values before it, which are the values the concurrent form sampled, and
-  // each rule is asserted once over all banks. As combinational logic it was
-  // evaluated in every delta cycle of the simulator, and 512 assertions cost
-  // two calls each to the simulator's assertion controls per cycle. The
-  // previous-cycle views are read by this process alone, so they are written
-  // with blocking assignments after the bank's checks have read them: the
-  // simulator queues every nonblocking write to an element of an array.
-  logic  [  GAP_WIDTH-1:0] gap_q          [TOTAL_BANKS];
-  logic  [TOTAL_BANKS-1:0] excused_q;
-  wide_t                   expect_q       [TOTAL_BANKS];
-  logic  [  RAA_WIDTH-1:0] count_before_q [TOTAL_BANKS];
-  wide_t                   acts_q         [TOTAL_BANKS];
-  logic  [TOTAL_BANKS-1:0] vrr_q;
-  logic  [TOTAL_BANKS-1:0] expect_vrr_ok_q;
-  logic  [TOTAL_BANKS-1:0] at_ceiling_q;
+  // Rank and bank of each generate block are constants, so the per-cycle work
+  // holds no division and no loop. Each block sets its bit of the mismatch
+  // vectors, and each rule is asserted once over all banks, because every
+  // assertion evaluation costs the simulator two calls to its assertion
+  // controls.
+  logic  [      TOTAL_BANKS-1:0] step_wrong;
+  logic  [      TOTAL_BANKS-1:0] ceiling_wrong;
+  logic  [      TOTAL_BANKS-1:0] vrr_ok_wrong;
+  logic  [      TOTAL_BANKS-1:0] raise_wrong;
+  wide_t                         expect_q      [TOTAL_BANKS];
+  logic  [        RAA_WIDTH-1:0] count_before_q[TOTAL_BANKS];
+  wide_t                         acts_q        [TOTAL_BANKS];
+  logic  [      TOTAL_BANKS-1:0] vrr_q;
 
   function automatic int first_bank(input logic [TOTAL_BANKS-1:0] banks);
     for (int b = 0; b < TOTAL_BANKS; b++) begin
@@ -149,186 +146,41 @@ module crn_act_account_sva
     return -1;
   endfunction
 
-  always @(posedge clk) begin : step
-    logic                   hit0;
-    logic                   hit1;
-    logic                   ev_here;
-    wide_t                  count;
-    wide_t                  acts;
-    wide_t                  lowered;
-    wide_t                  floored;
-    wide_t                  raised;
-    wide_t                  expect_count;
-    logic                   vrr_now;
-    logic                   vrr_waiting;
-    logic                   expect_ceiling;
-    logic                   rule_break;
-    logic [TOTAL_BANKS-1:0] step_wrong;
-    logic [TOTAL_BANKS-1:0] ceiling_wrong;
-    logic [TOTAL_BANKS-1:0] vrr_ok_wrong;
-    logic [TOTAL_BANKS-1:0] raise_wrong;
-    int                     b;
-    wide_t                  step_expect;
-    logic [  RAA_WIDTH-1:0] raise_from;
-    wide_t                  raise_acts;
-    logic                   raise_vrr;
-
-    step_expect = '0;
-    raise_from  = '0;
-    raise_acts  = '0;
-    raise_vrr   = 1'b0;
-
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        b = r * BANKS + bank;
-
-        // Reference count: decrement first, floored at zero, then ACTs and VRR
-        hit0        = act.valid[0] && (flat[0] == FLAT_WIDTH'(b));
-        hit1        = act.valid[1] && (flat[1] == FLAT_WIDTH'(b));
-        acts        = wide_t'(hit0) + wide_t'(hit1);
-        count       = wide_t'(count_q[b]);
-        ev_here     = (issue.ev_rank == RANK_WIDTH'(r)) && issue.ev_banks[bank];
-        vrr_now     = ev_vrr && ev_here;
-        vrr_waiting = req_vrr && (issue.req_rank == RANK_WIDTH'(r)) && issue.req_banks[bank];
-        if (ev_ref && ev_here) begin
-          lowered = ref_lowered[r];
-        end else if (ev_rfm && ev_here) begin
-          lowered = rfm_lowered[r];
-        end else begin
-          lowered = '0;
-        end
-
-        floored = (lowered > count) ? '0 : count - lowered;
-        raised  = floored + acts + wide_t'(vrr_now);
-        if (held[r]) begin
-          expect_count = ceiling[r];
-        end else if (raised > RAA_LIMIT_W) begin
-          expect_count = RAA_LIMIT_W;
-        end else begin
-          expect_count = raised;
-        end
-        expect_ceiling = held[r] || (expect_count + wide_t'(vrr_waiting) >= ceiling[r]);
-
-        // An ACT that breaks a lane rule may legally raise a count at the
-        // ceiling, and a VRR already on its way can then add one more
-        rule_break = (hit0 || hit1) && (block.blocked[b] || (gap_q[b] < GAP_FULL) || act_off[r]);
-        rule_break = rule_break || (hit1 && (hit0 || same_rank));
-
-        // This cycle's checks, against the views of the previous one.
-        // Eligibility is registered: checked on one cycle, shown in the next.
-        // Nothing but a rule-breaking ACT raises a count at the ceiling in
-        // force.
-        step_wrong[b]    = count != expect_q[b];
-        ceiling_wrong[b] = block.ceiling_next[b] != expect_ceiling;
-        vrr_ok_wrong[b]  = vrr_ok[b] != expect_vrr_ok_q[b];
-        raise_wrong[b]   = at_ceiling_q[b] && (count_q[b] > count_before_q[b]);
-
-        // Values of the previous cycle for the messages
-        if (step_wrong[b] && ((step_wrong & ((TOTAL_BANKS'(1) << b) - 1'b1)) == '0)) begin
-          step_expect = expect_q[b];
-        end
-        if (raise_wrong[b] && ((raise_wrong & ((TOTAL_BANKS'(1) << b) - 1'b1)) == '0)) begin
-          raise_from = count_before_q[b];
-          raise_acts = acts_q[b];
-          raise_vrr  = vrr_q[b];
-        end
-
-        // Previous-cycle views, the ceiling flag before the excuse it reads
-        expect_q[b]        = expect_count;
-        count_before_q[b]  = count_q[b];
-        acts_q[b]          = acts;
-        vrr_q[b]           = vrr_now;
-        expect_vrr_ok_q[b] = !held[r]
-            && (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
-                ceiling[r])
-            && (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
-                wide_t'(cfg.shadow_mmt));
-        at_ceiling_q[b] = past_valid_q && !held[r] && !rule_break && !excused_q[b] &&
-            (count >= ceiling[r]) && (count >= ceiling_held[r]);
-
-        // The excuse lasts until the count is well below the ceiling with no
-        // VRR in flight
-        if (!rst_n) begin
-          gap_q[b]     = GAP_FULL;
-          excused_q[b] = 1'b0;
-        end else begin
-          if (hit0 || hit1) begin
-            gap_q[b] = GAP_WIDTH'(1'b1);
-          end else if (gap_q[b] < GAP_FULL) begin
-            gap_q[b] = gap_q[b] + 1'b1;
-          end
-          if (rule_break) begin
-            excused_q[b] = 1'b1;
-          end else if ((count + wide_t'(CLEAR_MARGIN) <= ceiling[r]) && !vrr_now && !vrr_waiting)
-          begin
-            excused_q[b] = 1'b0;
-          end
-        end
-      end
-    end
-
-    if (rst_n) begin
-      a_count_step :
-      assert (!past_valid_q || (step_wrong == '0))
-      else
-        $error(
-            "bank %0d count %0d, expected %0d",
-            first_bank(step_wrong),
-            count_q[first_bank(step_wrong)],
-            step_expect
-        );
-
-      a_ceiling_next :
-      assert (ceiling_wrong == '0)
-      else
-        $error(
-            "bank %0d ceiling_next %0b, expected %0b",
-            first_bank(ceiling_wrong),
-            block.ceiling_next[first_bank(ceiling_wrong)],
-            !block.ceiling_next[first_bank(ceiling_wrong)]
-        );
-
-      a_vrr_ok :
-      assert (!past_valid_q || (vrr_ok_wrong == '0))
-      else
-        $error(
-            "bank %0d vrr_ok %0b, expected %0b",
-            first_bank(vrr_ok_wrong),
-            vrr_ok[first_bank(vrr_ok_wrong)],
-            !vrr_ok[first_bank(vrr_ok_wrong)]
-        );
-
-      a_no_raise :
-      assert (!past_valid_q || (raise_wrong == '0))
-      else
-        $error(
-            "bank %0d raised at the ceiling from %0d to %0d, ACTs %0d, VRR %0b",
-            first_bank(raise_wrong),
-            raise_from,
-            count_q[first_bank(raise_wrong)],
-            raise_acts,
-            raise_vrr
-        );
-    end
-  end
-
-  // Cover terms only, which a build without coverage drops
   for (genvar b = 0; b < TOTAL_BANKS; b++) begin : g_bank
     localparam int R = b / BANKS;
     localparam int BANK = b % BANKS;
     localparam logic [FLAT_WIDTH-1:0] FLAT = FLAT_WIDTH'(b);
 
-    wide_t acts;
-    wide_t count;
-    wide_t lowered;
-    logic  ev_here;
-    logic  dec_with_act;
-    logic  saturated;
+    logic                 hit0;
+    logic                 hit1;
+    logic                 ev_here;
+    wide_t                count;
+    wide_t                acts;
+    wide_t                lowered;
+    wide_t                floored;
+    wide_t                raised;
+    wide_t                expect_count;
+    logic                 vrr_now;
+    logic                 vrr_waiting;
+    logic                 expect_ceiling;
+    logic                 expect_vrr_ok;
+    logic                 expect_vrr_ok_q;
+    logic                 dec_with_act;
+    logic                 saturated;
+    logic                 rule_break;
+    logic [GAP_WIDTH-1:0] gap_q;
+    logic                 excused_q;
+    logic                 at_ceiling_q;
 
+    // Reference count: decrement first, floored at zero, then ACTs and VRR
     always_comb begin
-      acts    = wide_t'(act.valid[0] && (flat[0] == FLAT)) + wide_t'(act.valid[1] && (flat[1] == FLAT));
-      count   = wide_t'(count_q[b]);
-      ev_here = (issue.ev_rank == RANK_WIDTH'(R)) && issue.ev_banks[BANK];
+      hit0        = act.valid[0] && (flat[0] == FLAT);
+      hit1        = act.valid[1] && (flat[1] == FLAT);
+      acts        = wide_t'(hit0) + wide_t'(hit1);
+      count       = wide_t'(count_q[b]);
+      ev_here     = (issue.ev_rank == RANK_WIDTH'(R)) && issue.ev_banks[BANK];
+      vrr_now     = ev_vrr && ev_here;
+      vrr_waiting = req_vrr && (issue.req_rank == RANK_WIDTH'(R)) && issue.req_banks[BANK];
       if (ev_ref && ev_here) begin
         lowered = ref_lowered[R];
       end else if (ev_rfm && ev_here) begin
@@ -336,10 +188,68 @@ module crn_act_account_sva
       end else begin
         lowered = '0;
       end
+
+      floored      = (lowered > count) ? '0 : count - lowered;
       dec_with_act = (lowered > count) && (acts != '0);
-      saturated = ((lowered > count) ? '0 : count - lowered) + acts + wide_t'(ev_vrr && ev_here)
-          > RAA_LIMIT_W;
+      raised       = floored + acts + wide_t'(vrr_now);
+      saturated    = raised > RAA_LIMIT_W;
+      if (held[R]) begin
+        expect_count = ceiling[R];
+      end else if (saturated) begin
+        expect_count = RAA_LIMIT_W;
+      end else begin
+        expect_count = raised;
+      end
+      expect_ceiling = held[R] || (expect_count + wide_t'(vrr_waiting) >= ceiling[R]);
+      expect_vrr_ok  = !held[R]
+                    && (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
+                        ceiling[R])
+                    && (count + wide_t'(vrr_now) + wide_t'(vrr_waiting) + wide_t'(VRR_HEADROOM) <
+                        wide_t'(cfg.shadow_mmt));
+
+      // An ACT that breaks a lane rule may legally raise a count at the
+      // ceiling, and a VRR already on its way can then add one more
+      rule_break = (hit0 || hit1) && (block.blocked[b] || (gap_q < GAP_FULL) || act_off[R]);
+      rule_break = rule_break || (hit1 && (hit0 || same_rank));
     end
+
+    // The excuse lasts until the count is well below the ceiling with no VRR
+    // in flight
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        gap_q     <= GAP_FULL;
+        excused_q <= 1'b0;
+      end else begin
+        if (hit0 || hit1) begin
+          gap_q <= GAP_WIDTH'(1'b1);
+        end else if (gap_q < GAP_FULL) begin
+          gap_q <= gap_q + 1'b1;
+        end
+        if (rule_break) begin
+          excused_q <= 1'b1;
+        end else if ((count + wide_t'(CLEAR_MARGIN) <= ceiling[R]) && !vrr_now && !vrr_waiting) begin
+          excused_q <= 1'b0;
+        end
+      end
+    end
+
+    // Previous-cycle views
+    always_ff @(posedge clk) begin
+      expect_q[b]       <= expect_count;
+      count_before_q[b] <= count_q[b];
+      acts_q[b]         <= acts;
+      vrr_q[b]          <= vrr_now;
+      expect_vrr_ok_q   <= expect_vrr_ok;
+      at_ceiling_q   <= past_valid_q && !held[R] && !rule_break && !excused_q &&
+                        (count >= ceiling[R]) && (count >= ceiling_held[R]);
+    end
+
+    assign step_wrong[b]    = count != expect_q[b];
+    assign ceiling_wrong[b] = block.ceiling_next[b] != expect_ceiling;
+    assign vrr_ok_wrong[b]  = vrr_ok[b] != expect_vrr_ok_q;
+
+    // Nothing but a rule-breaking ACT raises a count at the ceiling in force
+    assign raise_wrong[b]   = at_ceiling_q && (count_q[b] > count_before_q[b]);
 
     c_dec_with_act :
     cover property (@(posedge clk) disable iff (!rst_n) dec_with_act && !held[R]);
@@ -347,6 +257,49 @@ module crn_act_account_sva
     c_saturated :
     cover property (@(posedge clk) disable iff (!rst_n) saturated && !held[R]);
   end
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> step_wrong == '0)
+  else
+    $error(
+        "bank %0d count %0d, expected %0d",
+        first_bank(step_wrong),
+        count_q[first_bank(step_wrong)],
+        expect_q[first_bank(step_wrong)]
+    );
+
+  a_ceiling_next :
+  assert property (@(posedge clk) disable iff (!rst_n) ceiling_wrong == '0)
+  else
+    $error(
+        "bank %0d ceiling_next %0b, expected %0b",
+        first_bank(ceiling_wrong),
+        block.ceiling_next[first_bank(ceiling_wrong)],
+        !block.ceiling_next[first_bank(ceiling_wrong)]
+    );
+
+  // Eligibility is registered: checked on this cycle, shown in the next
+  a_vrr_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> vrr_ok_wrong == '0)
+  else
+    $error(
+        "bank %0d vrr_ok %0b, expected %0b",
+        first_bank(vrr_ok_wrong),
+        vrr_ok[first_bank(vrr_ok_wrong)],
+        !vrr_ok[first_bank(vrr_ok_wrong)]
+    );
+
+  a_no_raise :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> raise_wrong == '0)
+  else
+    $error(
+        "bank %0d raised at the ceiling from %0d to %0d, ACTs %0d, VRR %0b",
+        first_bank(raise_wrong),
+        count_before_q[first_bank(raise_wrong)],
+        count_q[first_bank(raise_wrong)],
+        acts_q[first_bank(raise_wrong)],
+        vrr_q[first_bank(raise_wrong)]
+    );
 
   // ---------------------------------------------------------------------------
   // Candidate assertions
