@@ -153,11 +153,13 @@ is at least that figure for the traffic they see. Section 4.9 of
 
 ## 5. Measured results
 
-The figures below were measured on this revision. Each row names the make
+The figures below were measured on the release revision of section 7. Each row names the make
 target and test that produced it. Targets are the requirement figures. In CI
 the test list runs once, inside `make coverage`, and the test figures below
-come from that run of `.ci/run` on a clean clone of this revision; `make test`
-runs the same list without coverage.
+come from that run of `.ci/run` on a clean clone of the release revision;
+`make test` runs the same list without coverage. The runs of `.ci/run` on this
+revision (section 7) printed the same figures: every test log matched that of
+the release run apart from the simulator's closing lines.
 
 | Figure | Target | Measured | Target and test |
 |---|---|---|---|
@@ -230,28 +232,35 @@ equivalence proofs, in 272 seconds on six cores.
 
 ## 7. Release status
 
-This revision is 1.0. A release needs every feature, no known data corruption
-or hang, and the release checks run on the release revision. Every feature of
-section 2 is built in both builds. The one known case of wrong refresh, a
-same-bank set repeated within the DRAM's round after a reset of the engine
-alone, is fixed by the start REFab (design review L4), and no known issue of
-section 8 corrupts data or hangs. `make synth` on both builds, `make pnr` with
-its equivalence proofs and `make netlist-checks` ran on this revision, with
-the results of sections 5 and 6, and so did `.ci/run` on a clean clone (below).
+Release 1.0 is the RTL of this revision. A release needs every feature, no
+known data corruption or hang, and the release checks run on the release
+revision. Every feature of section 2 is built in both builds. The one known
+case of wrong refresh, a same-bank set repeated within the DRAM's round after
+a reset of the engine alone, is fixed by the start REFab (design review L4),
+and no known issue of section 8 corrupts data or hangs. `make synth` on both
+builds, `make pnr` with its equivalence proofs and `make netlist-checks` ran
+on the release revision, with the results of sections 5 and 6. The changes
+since then are in the testbench, the proof engines and the CI scripts, and the
+RTL is unchanged. On this revision `make netlist-checks` (with `make synth` of
+the base build, the same figures) and `.ci/run` ran again (below).
 
 Three targets are missed and listed in section 8: the 2 % limit on ACT
 requests blocked by refresh at 2x in per-bank mode, 480 MHz in synthesis with
 ideal clocks before repair (both builds meet it in the estimate after repair,
-and the base build and the tracker units after layout), and a CI run of 75 minutes on a 2-core machine.
+and the base build and the tracker units after layout), and a CI run of 75
+minutes on a 2-core machine.
 
-`.ci/run` on a clean clone of this revision, with an empty HOME, passed on an
-8-core machine in 29 minutes 46 seconds and used 13,255 seconds of processor
-time (user and system): 267 passed, 0 failed, with the four known issues of
-`dv/tests/known_issues.txt` failing for their listed reasons. On two cores
-(`taskset -c 0,1`) a clean-clone run was stopped after 42 minutes 15 seconds
-with a third of its coverage step done. By its processor time alone it needs
-at least 110 minutes there, against the 75 minutes aimed at and close to the
-120-minute limit of a CI run (section 8).
+The table gives the runs of `.ci/run` on a clean clone with an empty HOME,
+each restricted to its cores with `taskset`. Every run passed with 267 passed
+and 0 failed, the four known issues of `dv/tests/known_issues.txt` failing
+for their listed reasons. Processor time is user and system time.
+
+| Revision | Cores | Wall time | Processor time |
+|---|---|---|---|
+| release 1.0 | 8 | 29 min 46 s | 13,255 s |
+| release 1.0 | 2 | 107 min 36 s | 12,322 s |
+| this revision | 6 | 34 min 30 s | 10,351 s |
+| this revision | 2 | over 60 min (still running when this table was written) | not known |
 
 ## 8. Known issues
 
@@ -295,9 +304,11 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
 - `refresh_pullin_zero` (refresh unit testbench) fails. It drives
   PULLIN_MAX = 0, which the register unit refuses, because settling from a
   balance of 1 ends at -3.
-- The two 64 ms tests run in the team simulator only (`make test-long`, 27
-  minutes each in the 8-core CI run of section 7). The Verilator build of the full testbench runs at
-  about 7,000 cycles per second, so one 64 ms test would take it over an hour.
+- The two 64 ms tests run in the team simulator only (`make test-long`).
+  Measured side by side on the testbench of release 1.0, a plain Verilator
+  build ran them about five times slower than the simulator (176 s against
+  35.5 s of processor time per million cycles), so one would take it over an
+  hour.
 - The tracker keeps one ACT per rank per cycle: of two ACTs to one rank in one
   cycle (a protocol error) lane 1 is not entered into the table.
 - In the tracker build the top-level tests of the base build run with TRK_EN
@@ -336,17 +347,20 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   for them.
 - The gate-level checks run without timing on typical-corner cell models, one
   test and one seed, without the bound assertions.
-- CI does not fit a 2-core machine in 75 minutes. `.ci/run` on a clean clone
-  of this revision under `taskset -c 0,1` (`nproc` reports 2) was stopped
-  after 42 minutes 15 seconds, with lint and elab passed and 49 of the 148
-  runs of `make coverage` done. The coverage build of the tracker testbench
-  alone took 1,648 seconds there, beside the base tests and the 64 ms tests.
-  The 8-core run used 13,255 seconds of processor time, so on two cores it
-  needs at least 110 minutes, close to the 120-minute limit of a CI run. This revision's changes (proof files sharing one job
-  server, processor-time limits, one compiler cache for every build including
-  the mutant copies, the guard proof on bitwuzla, and coverage counted over the
-  RTL alone) cut the processor time of the steps measured alone, and no second
-  attempt was made. The largest remaining items are the tracker coverage
-  build, the both-edge evaluation above, and the 64 ms tests running beside
-  the coverage build.
-
+- CI does not fit a 2-core machine in 75 minutes. `.ci/run` took over 60 minutes on
+  two cores (section 7, a run still going when this was written), against 107 min 36 s for release 1.0. Since 1.0 the
+  test sequences ask the scheduler model for changes at the rising edge
+  instead of writing or forcing its signals in mid-cycle, so the design's
+  logic settles once per cycle. The top-level testbench is compiled at -O2
+  with link-time optimization, which inlines the simulator's assertion-control
+  calls, per-bank assertions are asserted once over the bank vector, and the
+  rank checker builds per-bank state only where it is read. A coverage run of
+  `deadline_ab` (base, seed 1) takes 29.6 s of processor time against 72.5 s
+  on 1.0, and 2,000,000 cycles of `window_64ms_ab` in the team simulator 89 s
+  against 103 s, each pair run side by side. The rest is the two 64 ms tests
+  (about 1,400 s of processor time each), the Verilator builds (about 460 s
+  for the base coverage build, and the seven unit testbenches, still at the
+  default -Os, several minutes each on two cores), the coverage runs, the
+  proofs (about 1,050 s) and the mutants (about 1,130 s, `dv/mutants/README.rst`).
+  Compiling the unit testbenches at a lower optimization level is the next
+  step, and it was not measured.
