@@ -260,7 +260,7 @@ for their listed reasons. Processor time is user and system time.
 | release 1.0 | 8 | 29 min 46 s | 13,255 s |
 | release 1.0 | 2 | 107 min 36 s | 12,322 s |
 | this revision | 6 | 34 min 30 s | 10,351 s |
-| this revision | 2 | over 60 min (still running when this table was written) | not known |
+| this revision | 2 | 75 min 19 s | 8,590 s |
 
 ## 8. Known issues
 
@@ -347,9 +347,11 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   for them.
 - The gate-level checks run without timing on typical-corner cell models, one
   test and one seed, without the bound assertions.
-- CI does not fit a 2-core machine in 75 minutes. `.ci/run` took over 60 minutes on
-  two cores (section 7, a run still going when this was written), against 107 min 36 s for release 1.0. Since 1.0 the
-  test sequences ask the scheduler model for changes at the rising edge
+- CI does not fit a 2-core machine in 75 minutes. `.ci/run` took 75 min 19 s on
+  two cores (section 7), 19 s over the aim, against 107 min 36 s for release
+  1.0. In that run the 64 ms tests ended after 45 minutes and the coverage
+  step after 61, and the proofs and mutants, side by side, took the last 14
+  minutes. Since 1.0 the test sequences ask the scheduler model for changes at the rising edge
   instead of writing or forcing its signals in mid-cycle, so the design's
   logic settles once per cycle. The top-level testbench is compiled at -O2
   with link-time optimization, which inlines the simulator's assertion-control
