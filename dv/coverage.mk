@@ -25,5 +25,5 @@ coverage:
 # Report alone, on the data of an earlier run with COVERAGE=1
 coverage-report:
 	python3 dv/coverage/report.py --out $(COV_OUT) --list $(TEST_LIST) \
-	  --known $(KNOWN_ISSUES) --base-f $(BASE_F) --tracker-f $(TRACKER_F) \
-	  --exclusions $(COV_EXCLUSIONS) --plan $(TEST_PLAN)
+	  --known $(KNOWN_ISSUES) --build base $(BASE_F) --build tracker $(TRACKER_F) \
+	  --cover-dir dv/cover/ --exclusions $(COV_EXCLUSIONS) --plan $(TEST_PLAN)

@@ -214,7 +214,8 @@ def figures(build, top, unit, files, excluded, out):
     missed = sorted([f"{p}:{n} line" for (p, n), ok in lines.items() if not ok] +
                     [f"{l[0]}:{l[1]} {l[4]} (column {l[2]})" for l, ok in branches.items()
                      if not ok], key=lambda s: (s.split(":")[0], int(s.split(":")[1].split()[0])))
-    (out / f"coverage_{build}_missed.txt").write_text("\n".join(missed) + "\n")
+    missed_file = out / f"coverage_{build.replace(':', '_')}_missed.txt"
+    missed_file.write_text("\n".join(missed) + "\n")
 
     per_file = defaultdict(lambda: [0, 0, 0, 0])
     for (p, _), ok in lines.items():
@@ -224,9 +225,10 @@ def figures(build, top, unit, files, excluded, out):
         per_file[loc[0]][2] += ok
         per_file[loc[0]][3] += 1
     print(f"coverage of the {build} build, per file (lines hit/all, branches hit/all):")
+    width = max([32] + [len(p) for p in per_file])
     for p in sorted(per_file):
         lh, la, bh, ba = per_file[p]
-        print(f"  {p:32s} {lh:5d}/{la:<5d} {bh:5d}/{ba:<5d}")
+        print(f"  {p:{width}s} {lh:5d}/{la:<5d} {bh:5d}/{ba:<5d}")
 
     for kind, table in (("lines", lines), ("branches", branches)):
         total = len(table)
@@ -234,18 +236,18 @@ def figures(build, top, unit, files, excluded, out):
         pct = 100.0 * covered / total if total else 0.0
         text = f"{build} {kind} {pct:.1f} % ({covered} of {total}), target {TARGET:.0f} %"
         item(total > 0 and pct >= TARGET, text)
-    print(f"missed {build} lines and branches: {out / f'coverage_{build}_missed.txt'}")
+    print(f"missed {build} lines and branches: {missed_file}")
 
 
 # -----------------------------------------------------------------------------
 # Cover points of the test plan
 # -----------------------------------------------------------------------------
-def cover_points(data_sets, plan, unreachable):
+def cover_points(data_sets, plan, unreachable, cover_dir):
     counts = defaultdict(int)
     places = defaultdict(set)
     for data in data_sets:
         for fields, count in data.values():
-            if fields.get("t") == "user" and fields.get("f", "").startswith("dv/cover/"):
+            if fields.get("t") == "user" and fields.get("f", "").startswith(cover_dir):
                 name = fields.get("o")
                 counts[name] += count
                 places[name].add((fields.get("f"), fields.get("l")))
@@ -274,8 +276,11 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--list", required=True)
     parser.add_argument("--known", required=True)
-    parser.add_argument("--base-f", required=True)
-    parser.add_argument("--tracker-f", required=True)
+    # A build named here gives the coverage points of the RTL files in its
+    # list. Every other build of the test list only adds hits to them.
+    parser.add_argument("--build", nargs=2, action="append", required=True,
+                        metavar=("BUILD", "FILELIST"))
+    parser.add_argument("--cover-dir", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
     args = parser.parse_args()
@@ -283,11 +288,12 @@ def main():
     root = Path.cwd()
     out = Path(args.out)
     known = read_known(args.known)
+    builds = dict(args.build)
 
     runs = defaultdict(list)
     for entry in read_list(args.list):
         build, test, seed = entry
-        group = "unit" if build.startswith("unit:") else build
+        group = build if build in builds else "unit"
         data = out / build.replace(":", "_") / f"{test}.{seed}.dat"
         record = out / build.replace(":", "_") / f"{test}.{seed}.result"
         passed = record.is_file() and record.read_text().startswith("PASS")
@@ -298,13 +304,13 @@ def main():
         else:
             item(False, f"no data from a passing run of {build} {test} seed {seed} ({data})")
 
-    merged = {group: merge(runs[group], out / f"coverage_{group}.dat")
-              for group in ("base", "tracker", "unit")}
+    merged = {group: merge(runs[group], out / f"coverage_{group.replace(':', '_')}.dat")
+              for group in list(builds) + ["unit"]}
     code_exclusions, unreachable = read_exclusions(args.exclusions)
-    for build, filelist in (("base", args.base_f), ("tracker", args.tracker_f)):
+    for build, filelist in builds.items():
         figures(build, merged[build], merged["unit"], read_filelist(filelist),
                 resolve(code_exclusions, root, build), out)
-    cover_points(merged.values(), read_plan(args.plan), unreachable)
+    cover_points(merged.values(), read_plan(args.plan), unreachable, args.cover_dir)
 
     for status, text in results:
         print(f"{status}  {text}")
