@@ -93,6 +93,7 @@ include tools/flow.mk
 include formal/formal.mk
 include dv/coverage.mk
 include dv/sched/sched.mk
+include dv/sched/coverage/coverage.mk
 include dv/sys/sys.mk
 include model/model.mk
 
