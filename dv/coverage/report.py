@@ -155,7 +155,7 @@ def resolve(code_exclusions, root, build):
 # -----------------------------------------------------------------------------
 # Line and branch figures of one build
 # -----------------------------------------------------------------------------
-def figures(build, top, unit, files, excluded, out):
+def figures(build, top, unit, files, excluded, out, per_file_target):
     hit = defaultdict(int)
     for data in (top, unit):
         for fields, count in data.values():
@@ -230,6 +230,15 @@ def figures(build, top, unit, files, excluded, out):
         lh, la, bh, ba = per_file[p]
         print(f"  {p:{width}s} {lh:5d}/{la:<5d} {bh:5d}/{ba:<5d}")
 
+    # Each file against the target as well, where the block asks for it
+    if per_file_target:
+        for p in sorted(per_file):
+            lh, la, bh, ba = per_file[p]
+            for kind, covered, total in (("lines", lh, la), ("branches", bh, ba)):
+                pct = 100.0 * covered / total if total else 0.0
+                item(total > 0 and pct >= TARGET,
+                     f"{build} {p} {kind} {pct:.1f} % ({covered} of {total}), target {TARGET:.0f} %")
+
     for kind, table in (("lines", lines), ("branches", branches)):
         total = len(table)
         covered = sum(table.values())
@@ -281,6 +290,7 @@ def main():
     parser.add_argument("--build", nargs=2, action="append", required=True,
                         metavar=("BUILD", "FILELIST"))
     parser.add_argument("--cover-dir", required=True)
+    parser.add_argument("--per-file-target", action="store_true")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
     args = parser.parse_args()
@@ -309,7 +319,7 @@ def main():
     code_exclusions, unreachable = read_exclusions(args.exclusions)
     for build, filelist in builds.items():
         figures(build, merged[build], merged["unit"], read_filelist(filelist),
-                resolve(code_exclusions, root, build), out)
+                resolve(code_exclusions, root, build), out, args.per_file_target)
     cover_points(merged.values(), read_plan(args.plan), unreachable, args.cover_dir)
 
     for status, text in results:

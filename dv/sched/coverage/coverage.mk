@@ -29,4 +29,5 @@ coverage-sched:
 coverage-sched-report:
 	python3 dv/coverage/report.py --out $(SCHED_COV_OUT) --list $(SCHED_COV_LIST) \
 	  --known $(SCHED_COV_KNOWN) --build unit:crn_sched_tb $(SCHED_F) \
-	  --cover-dir dv/sched/sva/ --exclusions $(SCHED_COV_EXCLUSIONS) --plan $(SCHED_TEST_PLAN)
+	  --cover-dir dv/sched/sva/ --per-file-target --exclusions $(SCHED_COV_EXCLUSIONS) \
+	  --plan $(SCHED_TEST_PLAN)
