@@ -40,6 +40,9 @@ Target                   Runs
 =======================  ===================================================================
 ``make test-sched``      every line of ``dv/sched/tests/list.txt``: the top-level tests,
                          the queue-with-pick unit tests and the register header test
+``make coverage-sched``  the same list, built once with line, branch and cover-point
+                         coverage, then the report of section 5. A failed test fails the
+                         target
 ``make test-sys``        every line of ``dv/sys/tests/list.txt``, the system tests of the
                          engine's base and tracker builds with the scheduler
 ``make mutants-sched``   the deliberate test bugs of ``dv/sched/mutants/table.tsv``, each
@@ -440,24 +443,33 @@ case of each kind (auto-precharge and M8, page timeout, handshake with
 precharge, VRR close and dropped handshake, stopped-rank PREab and the tRTRS
 rule).
 
-5. Cover points
-===============
+5. Coverage
+===========
 
 5.1 Measurement
 ---------------
 
-Each cover point is an SVA ``cover property`` in a bound checker. A point is
-hit when its property holds in at least one cycle of one test. The counts
-below come from one build of the top-level testbench with the options of
-``make test-sched`` and Verilator's ``--coverage-user`` added, and one run of
-each ``unit:crn_sched_tb`` line of the test list, each writing its own
-coverage data file. All 41 runs passed. No make target runs this measurement
-yet, and the scheduler has no line or branch coverage run in CI.
+``make coverage-sched`` builds the three testbenches of the test list with
+Verilator's line, branch and user coverage, runs every line of the list once,
+each run writing its own data file, and merges the data of the passing runs.
+The control file ``dv/sched/coverage/coverage.vlt`` turns line and branch
+points off in the testbench, the models and the checkers, so only
+``rtl/sched/*.sv`` is counted. The top-level testbench, which elaborates every
+RTL file, gives the points, and the two unit testbenches add their hits. The
+target fails on a failed test, on a file or a total under 90 % of lines or of
+branches, on an exclusion that matches no point, and on a cover point of
+section 5.2 that was not hit. ``make coverage-sched-report`` repeats the
+report on the data of the last run.
 
-The queue and pick checkers bound in the queue-with-pick bench hold no cover
-point. Its 22 tests were run in a build with the same option and passed, and
-their data files hold no user point. The system test was not run for this
-plan.
+A cover point is an SVA ``cover property`` in a bound checker of
+``dv/sched/sva``. It is hit when its property holds in at least one cycle of
+one test. The queue and pick checkers bound in the queue-with-pick bench hold
+no cover point. The system test is not part of the measurement.
+
+The figures of sections 5.2 and 5.3 come from one run of ``make
+coverage-sched`` with three jobs, in which all 64 tests passed. The run took
+3,007 s of processor time (2,974 s user, 32 s system), of which the
+top-level testbench's coverage build is the largest part.
 
 5.2 Points and hits
 -------------------
@@ -481,6 +493,39 @@ c_both_slots       row and column command in one cycle           49,176  26 runs
 =================  ============================================  ======  ==================================================
 
 Where two counts are given for one test, they are seeds 1 and 2.
+
+5.3 Lines and branches
+----------------------
+
+The line and branch coverage of each RTL file is given below. The package and
+the interfaces hold no process and carry no point.
+
+===============================  ==============  =============
+File                             Lines           Branches
+===============================  ==============  =============
+``crn_sched.sv``                 53 of 53        21 of 21
+``crn_sched_bank_table.sv``      129 of 129      62 of 62
+``crn_sched_hazard.sv``          15 of 15        13 of 13
+``crn_sched_issue.sv``           63 of 63        10 of 10
+``crn_sched_maint.sv``           140 of 142      60 of 61
+``crn_sched_pick.sv``            99 of 99        53 of 53
+``crn_sched_queue.sv``           145 of 145      43 of 43
+``crn_sched_regs.sv``            249 of 249      82 of 82
+total                            893 of 895      344 of 345
+                                 (99.8 %)        (99.7 %)
+===============================  ==============  =============
+
+The top-level tests alone reach the same figures. The one branch not reached
+is the decode of maintenance codes 5 to 7 in ``crn_sched_maint.sv`` (target
+banks of an unknown code), with its two lines. The engine never presents
+these codes (specification, section 7.1), so no legal stimulus reaches it.
+It is left in the count and not excluded, because the exclusion file works on
+whole source lines and the same line holds the VRR branch, which is reached.
+
+5.4 Exclusions
+--------------
+
+``dv/sched/coverage/exclusions.txt`` holds no exclusion.
 
 6. Not covered
 ==============
@@ -528,6 +573,8 @@ traffic and not counted.
 * Formal proof. No scheduler property is proved. The progress proof named by
   the design review for finding S1 does not exist in the project, and S1 rests
   on the tests of section 3.4 and the ordering model.
-* Line and branch coverage of the scheduler RTL, which no CI target measures,
-  and cover points in the queue, hazard, pick, maintenance, bank table,
-  register and top-level checkers, which hold none.
+* Maintenance codes 5 to 7. Section 7.1 states that they are never
+  handshaken, and no test presents one (section 5.3).
+* Cover points in the queue, hazard, pick, maintenance, bank table, register
+  and top-level checkers, which hold none. ``make coverage-sched`` is not yet
+  part of CI, which runs ``make test-sched``.
