@@ -65,6 +65,10 @@ verilator_build() {
   [[ $tracker_en != - ]] && params=(-GTRACKER_EN="$tracker_en")
   # The top-level testbench compiles its test classes apart (crn_tb_opt.mk)
   [[ $top == "$TB_TOP" ]] && tb_options=("$TB_CONTROLS" -MAKEFLAGS "-f $ROOT/$TB_MAKE")
+  # A unit testbench's C++ options, if it has any, sit beside its file list
+  local unit_make=$UNIT_DIR/$top.mk
+  [[ $unit_make == /* ]] || unit_make=$ROOT/$unit_make
+  [[ $tracker_en == - && -f $unit_make ]] && tb_options=(-MAKEFLAGS "-f $unit_make")
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
     -j "$JOBS" -Mdir "$dir/obj" -o sim \
