@@ -8,3 +8,7 @@
 // arguments and loop indices, which widens every such compare
 lint_off -rule WIDTHEXPAND -file "*dv/sched/tb/*"
 lint_off -rule WIDTHTRUNC -file "*dv/sched/tb/*"
+
+// The test sequences stay a class of their own, so that crn_sched_tb.mk
+// finds their files
+no_inline -module "crn_sched_tb_tests"
