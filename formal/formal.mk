@@ -26,7 +26,7 @@ FORMAL_BASE_SVA := crn_bank_guard_props_sva crn_cmd_arbiter_props_sva crn_credit
 
 .PHONY: formal formal-proofs formal-sva $(FORMAL_PROOFS:%=formal-%)
 
-formal: formal-proofs formal-sva
+formal: formal-proofs formal-sva formal-sched
 
 # -----------------------------------------------------------------------------
 # Proofs
@@ -97,3 +97,63 @@ formal-sva:
 	TEST_OUT=$(FORMAL_DIR)/sim/out $(MAKE) --no-print-directory test-sim \
 	  TEST_LIST=$(FORMAL_TESTS) UNIT_DIR=$(FORMAL_DIR)/sim/unit TB_F=$(FORMAL_DIR)/sim/tb.f \
 	  KNOWN_ISSUES=$(FORMAL_DIR)/sim/no_known_issues
+
+# -----------------------------------------------------------------------------
+# Scheduler proofs and their concurrent SVA runs
+# -----------------------------------------------------------------------------
+FORMAL_SCHED_SRC    := formal/sched
+FORMAL_SCHED_DIR    := $(FORMAL_DIR)/sched
+FORMAL_SCHED_PROOFS := crn_sched_queue crn_sched_bank_table
+FORMAL_SCHED_TESTS  := $(FORMAL_SCHED_SRC)/sva_tests.txt
+
+# Scheduler testbenches that carry the concurrent form of the proven properties
+FORMAL_SCHED_SVA    := crn_sched_pick_tb:crn_sched_queue_props_sva \
+                       crn_sched_tb:crn_sched_bank_table_props_sva
+
+.PHONY: formal-sched formal-sched-proofs formal-sched-sva $(FORMAL_SCHED_PROOFS:%=formal-sched-%)
+
+formal-sched: formal-sched-proofs formal-sched-sva
+
+# Same rules as the engine's proofs: every task must end in PASS, with the
+# processor-time limit of FORMAL_TIMEOUT on every process.
+formal-sched-proofs:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_SCHED_PROOFS:%=formal-sched-%) || status=1; \
+	printf '%-40s %-8s %-8s\n' task status seconds; \
+	for proof in $(FORMAL_SCHED_PROOFS); do \
+	  for dir in $(FORMAL_SCHED_DIR)/$$proof/task_*; do \
+	    task=$$proof:$${dir##*/task_}; \
+	    result=$$(cat "$$dir/status" 2>/dev/null | cut -d' ' -f1); \
+	    seconds=$$(sed -n 's/.*Elapsed clock time .*(\([0-9]*\)).*/\1/p' "$$dir/logfile.txt" 2>/dev/null | tail -n 1); \
+	    [[ $$result == PASS ]] || status=1; \
+	    printf '%-40s %-8s %-8s\n' "$$task" "$${result:-NONE}" "$${seconds:--}"; \
+	  done; \
+	done; \
+	[[ $$status == 0 ]] || { echo "formal-sched: a proof did not pass"; exit 1; }; \
+	echo "formal-sched: every proof passed"
+
+$(FORMAL_SCHED_PROOFS:%=formal-sched-%): formal-sched-%:
+	@rm -rf $(FORMAL_SCHED_DIR)/$*
+	@mkdir -p $(FORMAL_SCHED_DIR)/$*
+	@echo "formal-sched $*: sby, log in $(FORMAL_SCHED_DIR)/$*.log"
+	+@cd $(FORMAL_SCHED_SRC) && TMPDIR=/tmp timeout $$(($(FORMAL_TIMEOUT) * 4)) bash -c \
+	  'ulimit -c 0 && ulimit -S -t $(FORMAL_TIMEOUT) && ulimit -H -t $$(($(FORMAL_TIMEOUT) + 10)) && exec "$$@"' \
+	  sby sby -f -j $(FORMAL_JOBS) --prefix $(CURDIR)/$(FORMAL_SCHED_DIR)/$*/task $*.sby \
+	  > $(CURDIR)/$(FORMAL_SCHED_DIR)/$*.log 2>&1 \
+	  || { grep -E 'DONE|failed|Unreached|ERROR' $(CURDIR)/$(FORMAL_SCHED_DIR)/$*.log | tail -n 20; \
+	       echo "formal-sched $*: sby failed or timed out"; exit 1; }
+
+# The checkers are added to copies of the testbench file lists. The top
+# testbench's Verilator control file is left out, because only Verilator
+# reads it.
+formal-sched-sva:
+	@rm -rf $(FORMAL_SCHED_DIR)/sim
+	@mkdir -p $(FORMAL_SCHED_DIR)/sim/unit
+	@for pair in $(FORMAL_SCHED_SVA); do \
+	  list=$(FORMAL_SCHED_DIR)/sim/unit/$${pair%%:*}.f; \
+	  [[ -f $$list ]] || grep -v '\.vlt$$' dv/sched/$${pair%%:*}.f > $$list; \
+	  echo $(FORMAL_SCHED_SRC)/$${pair#*:}.sv >> $$list; \
+	done
+	TEST_OUT=$(FORMAL_SCHED_DIR)/sim/out $(MAKE) --no-print-directory test-sim \
+	  TEST_LIST=$(FORMAL_SCHED_TESTS) UNIT_DIR=$(FORMAL_SCHED_DIR)/sim/unit \
+	  KNOWN_ISSUES=$(FORMAL_SCHED_DIR)/sim/no_known_issues
