@@ -48,6 +48,10 @@ module crn_sched_queue_props_sva
     // Candidates and pick masks
     input logic       [1:0]                                 cand_col_valid,
     input logic       [1:0][   $clog2(DEPTH)-1:0]           cand_col_index,
+    input logic       [1:0][          RANK_WIDTH-1:0]       cand_col_rank,
+    input logic       [1:0][         GROUP_WIDTH-1:0]       cand_col_group,
+    input logic       [1:0][     BANK_ADDR_WIDTH-1:0]       cand_col_bank,
+    input logic       [1:0][           COL_WIDTH-1:0]       cand_col_col,
     input logic       [1:0][           TAG_WIDTH-1:0]       cand_col_tag,
     input logic       [1:0]                                 cand_row_valid,
     input logic       [1:0]                                 cand_row_act,
@@ -248,8 +252,12 @@ module crn_sched_queue_props_sva
     p_col_offered :
     assert property (cand_col_valid[q] == ((col_ok[q] != '0)
                                            && !(hold[q] && (first_rank[q] != hold_rank[q]))));
-    p_col_tag :
-    assert property (cand_col_valid[q] |-> cand_col_tag[q] == model_req[q][cand_col_index[q]].tag);
+    p_col_fields :
+    assert property (cand_col_valid[q] |-> (cand_col_rank[q] == model_req[q][cand_col_index[q]].rank)
+                                           && (cand_col_group[q] == model_req[q][cand_col_index[q]].group)
+                                           && (cand_col_bank[q] == model_req[q][cand_col_index[q]].bank)
+                                           && (cand_col_col[q] == model_req[q][cand_col_index[q]].col)
+                                           && (cand_col_tag[q] == model_req[q][cand_col_index[q]].tag));
 
     // The row candidate is the oldest entry whose ACT or PRE is ready
     p_row_oldest : assert property (cand_row_valid[q] |-> row_first[q][cand_row_index[q]]);
@@ -331,6 +339,10 @@ bind crn_sched_pick_tb crn_sched_queue_props_sva #(
     .count          ({wq_cand.count, rq_cand.count}),
     .cand_col_valid ({wq_cand.col_valid, rq_cand.col_valid}),
     .cand_col_index ({wq_cand.col_index, rq_cand.col_index}),
+    .cand_col_rank  ({wq_cand.col_rank, rq_cand.col_rank}),
+    .cand_col_group ({wq_cand.col_group, rq_cand.col_group}),
+    .cand_col_bank  ({wq_cand.col_bank, rq_cand.col_bank}),
+    .cand_col_col   ({wq_cand.col_col, rq_cand.col_col}),
     .cand_col_tag   ({wq_cand.col_tag, rq_cand.col_tag}),
     .cand_row_valid ({wq_cand.row_valid, rq_cand.row_valid}),
     .cand_row_act   ({wq_cand.row_act, rq_cand.row_act}),
