@@ -143,6 +143,8 @@ module crn_sched_tb_ref
   int                      row_decided;
   int                      row_undecided;
   int                      row_maintenance;
+  int                      late_kills;
+  int                      row_idle_unexplained;
   int                      mode_decided;
   int                      mode_undecided;
   int                      accepted;
@@ -343,6 +345,8 @@ module crn_sched_tb_ref
              row_checks, row_decided, row_undecided, row_maintenance);
     $display("sched ref: mode %0d decided, %0d undecided, %0d STATUS reads checked", mode_decided, mode_undecided,
              status_checks);
+    $display("sched ref: %0d late kills seen at the ports, %0d empty row slots with a command surely ready and no kill",
+             late_kills, row_idle_unexplained);
   endtask
 
   task automatic final_check();
@@ -587,6 +591,8 @@ module crn_sched_tb_ref
     row_decided         = 0;
     row_undecided       = 0;
     row_maintenance     = 0;
+    late_kills          = 0;
+    row_idle_unexplained = 0;
     mode_decided        = 0;
     status_checks       = 0;
     mode_undecided      = 0;
@@ -1089,6 +1095,34 @@ module crn_sched_tb_ref
     end
   endtask
 
+  // Late kill seen at the ports (section 6.9). The row slot is empty,
+  // although the pick of the cycle before had a row command of a queued entry
+  // surely ready and eligible, and no maintenance command can have been
+  // dropped by the handshake compare. Only the late kill of a queued ACT
+  // empties the slot then, and it needs a bank with a queued ACT whose
+  // blocked bit was low two cycles ago and is high now.
+  task automatic check_idle_row();
+    int col_flat;
+    bit surely;
+    bit cause;
+    if (s_cycle != cycle - 1) return;
+    if (req_valid_d2 && !(maint_valid && same_request(req_cmd_d2, req_rank_d2, req_banks_d2, req_row_d2))) return;
+    col_flat = col_valid ? flat_of(int'(col_rank), int'(col_group), int'(col_bank)) : -1;
+    surely   = 1'b0;
+    cause    = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (s_visible[i]) begin
+        if ((s_state[i] != ROW_STATE_HIT) && (s_flat[i] != col_flat) && s_ready_strict[i] && s_elig_strict[i]) begin
+          surely = 1'b1;
+        end
+        if ((s_state[i] == ROW_STATE_CLOSED) && blocked[s_flat[i]] && !blocked_d2[s_flat[i]]) cause = 1'b1;
+      end
+    end
+    if (!surely) return;
+    if (cause) late_kills++;
+    else row_idle_unexplained++;
+  endtask
+
   task automatic check_row();
     int  flat;
     bit  handshake;
@@ -1105,7 +1139,10 @@ module crn_sched_tb_ref
       end
     end
 
-    if (!row_valid) return;
+    if (!row_valid) begin
+      check_idle_row();
+      return;
+    end
     handshake = maint_valid && maint_ready;
     vrr       = handshake && (maint_cmd == 3'(MAINT_VRR));
     flat      = flat_of(int'(row_rank), int'(row_group), int'(row_bank));
