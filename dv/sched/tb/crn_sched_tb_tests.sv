@@ -248,6 +248,7 @@ module crn_sched_tb_tests
 
   `include "crn_sched_tb_tests_directed.svh"
   `include "crn_sched_tb_tests_random.svh"
+  `include "crn_sched_tb_tests_bound.svh"
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -290,6 +291,13 @@ module crn_sched_tb_tests
       "mode_read_starve":       t_mode_read_starve();
       "maint_withdraw":         t_maint_withdraw();
       "maint_refresh_train":    t_maint_refresh_train();
+      "bound_read_stream":      t_bound_read_stream();
+      "bound_hit_cap":          t_bound_hit_cap();
+      "bound_write_aged":       t_bound_write_aged();
+      "perf_write_heavy":       t_perf_write_heavy();
+      "rank_closed_stop":       t_rank_closed_stop();
+      "rank_closed_passed_over": t_rank_closed_passed_over();
+      "late_kill_seen":         t_late_kill_seen();
       "rand_steady":            t_rand(0);
       "rand_bursty":            t_rand(1);
       "rand_open":              t_rand(2);
