@@ -402,3 +402,26 @@ task automatic t_mmt_commit();
   $display("mmt_commit: blocked bits rising on a closed bank with queued work %0d", u_figures.n_kill_pending);
   finish(6'h0);
 endtask
+
+// ---------------------------------------------------------------------------
+// late_kill: forced refreshes drain banks with ACTs in flight
+// ---------------------------------------------------------------------------
+// With FORCE_LEVEL at 1 a refresh is forced as soon as one is owed, and its
+// drain blocks the rank's banks from the cycle after it becomes forced
+// (Cornet-RFM interface specification, section 4.3), while the scheduler's
+// pick still works from the registered mask. An ACT picked in the cycle
+// before the drain is dropped by the late kill (scheduler specification,
+// section 6.9). The scheduler's reference model sees it at the ports as an
+// empty row slot in a cycle in which a row command of a queued entry was
+// surely ready, with a blocked bit of such a bank risen since the pick.
+task automatic t_late_kill();
+  u_sys.watchdog_limit = 200_000;
+  cfg.force_level      = 1;
+  start();
+  traffic(600, 300, 4'hF, 64);
+  cyc(60_000);
+  $display("late_kill: %0d late kills seen at the ports, %0d empty row slots with a command surely ready and no kill",
+           crn_sched_tb.u_ref.late_kills, crn_sched_tb.u_ref.row_idle_unexplained);
+  require(crn_sched_tb.u_ref.late_kills > 0, "a late kill of a queued ACT");
+  finish(6'h0);
+endtask

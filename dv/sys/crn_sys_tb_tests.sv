@@ -316,6 +316,7 @@ module crn_sys_tb_tests #(
       "reset_sched":    t_reset_sched();
       "sr_full_credit": t_sr_full_credit();
       "mmt_commit":     t_mmt_commit();
+      "late_kill":      t_late_kill();
       default:          fail($sformatf("unknown test %s", u_sys.test_name));
     endcase
   end
