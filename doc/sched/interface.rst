@@ -1020,8 +1020,10 @@ With no request accepted after *X* (*K* <= 31, *D* <= 3, *L* <= 4) this is
 * Cycles outside the scheduler's control (section 11.1) are added as they
   occur and are not bounded here.
 * The bounds are derived by reasoning over these rules and are loose. They
-  have not been measured. The ordering model of section 15 checks the wait
-  only at a much smaller size, with both age limits at one step.
+  are measured at three register sets without maintenance by the wait-bound
+  tests of *Command scheduler test plan*, section 3.1. The ordering model of
+  section 15 checks the wait only at a much smaller size, with both age limits
+  at one step.
 
 12. Ordering where requests meet
 ================================

@@ -195,8 +195,9 @@ Section  Feature or rule                     Tests                              
                                              c1_read_starvation
 6.8      page policies, page timeout         rand_open, rand_close, perf_random_read, pick   reference model, pick unit compare
                                              unit page_timeout
-6.9      masks and late kill                 pick unit masks, random tests, system           DRAM model, issue checker, pick unit
-                                             mmt_commit                                      compare, pipeline model
+6.9      masks and late kill                 pick unit masks, late_kill_seen, random tests,  DRAM model, issue checker, pick unit
+                                             system mmt_commit and late_kill                 compare, pipeline model, reference
+                                                                                             model (late kills seen at the ports)
 7.1      maintenance encoding                s3_refsb_then_act, maint_withdraw, rand_maint   DRAM model
 7.2      defer, hold, preparation            meet_act_maint_bank, maint_withdraw,            reference model (holds through
                                              rand_maint                                      eligibility), DRAM model, maintenance
@@ -210,7 +211,8 @@ Section  Feature or rule                     Tests                              
 7.6      pairing with the engine             system tests                                    system testbench, before traffic
 7.7      urgent budget                       urgent_budget, every test with urgent           maintenance model (48 cycles)
                                              maintenance
-8        rank stop, ``rank_closed``          s1_stopped_rank_write, s5_reset_rank_stopped,   DRAM model in every cycle, ``a_closed_*``
+8        rank stop, ``rank_closed``          rank_closed_stop, rank_closed_passed_over,      DRAM model in every cycle, ``a_closed_*``,
+                                             s1_stopped_rank_write, s5_reset_rank_stopped,   the tests themselves (first cycle)
                                              rand_maint, pick unit rank_stop_preab
 9        reset, unknown ranks, start PREab   reset_first_cycle, reset_mid_traffic,           reference model, DRAM model, top checker,
                                              s5_reset_after_refab, s5_reset_rank_stopped,    pick unit compare
@@ -219,7 +221,9 @@ Section  Feature or rule                     Tests                              
 10       pipeline latencies                  latency_idle, meet_urgent_replace_hs,           the tests themselves, reference model
                                              ap_after_write, s3_refsb_then_act,              (ready), DRAM model (``rank_closed``)
                                              perf_hit_spread, perf_hit_one_group
-11       wait bound                          mode_read_starve (read bound),                  the tests themselves
+11       wait bound                          bound_read_stream, bound_hit_cap,               the tests' wait monitor (every request)
+                                             bound_write_aged, perf_write_heavy,
+                                             mode_read_starve (read bound),
                                              maint_refresh_train (progress after a window)
 =======  ==================================  ==============================================  ==========================================
 
@@ -247,7 +251,7 @@ M12    rand_maint, reference model's VRR closing PRE check. Not counted
 M13    meet_urgent_replace_hs (two replacements in the handshake cycle required), c_stale_handshake
 M14    maint_withdraw (4 withdrawals in the handshake cycle required)
 M15    rand_maint (a request turned urgent required)
-M16    c_kill, random tests, pick unit masks, system mmt_commit
+M16    late_kill_seen (exact cycles), c_kill, random tests, pick unit masks, system mmt_commit and late_kill
 M17    s4_vrr_blocked_bank, rand_maint, c_vrr_blocked
 M18    rand_maint rank stops, DRAM model. Not counted
 M19    pick unit rank_stop_preab
@@ -331,6 +335,22 @@ maint_withdraw            counterexample C2: 12 requests withdrawn (after their 
                           handshake cycle), nothing issued for them, queued requests complete
 maint_refresh_train       counterexample C3: a write held through 6 back-to-back REFabs, then done within *P* + 2
                           cycles of each window end
+bound_read_stream         section 11.4: reads to four rows of one bank behind a write stream that keeps WR_HIGH
+                          met, at three register sets. Every wait within its bound, reads passed by other reads
+                          and waits past RD_AGE_MAX required
+bound_hit_cap             section 11.3: a read hit stream, writes and read misses on one bank at three register
+                          sets. Every wait within its bound, lapses at the hit cap required
+bound_write_aged          section 11.5: rare writes under a read stream at three register sets. Every wait within
+                          its bound, 3 writes past WR_AGE_MAX and write occupancy below WR_HIGH required
+perf_write_heavy          a write stream that keeps the write queue full, reads at 300 per 1,000 cycles, at two
+                          register sets. Every read within its bound and compared, the read share reported
+rank_closed_stop          section 8: ``rank_closed`` first high in the cycle after the stop of an idle rank, TRP
+                          after the PREab of an open bank (PREab in the second cycle of the stop), two cycles
+                          after a maintenance handshake, and low from the cycle after the stop falls
+rank_closed_passed_over   section 8: ``rank_closed`` first high in the cycle after the stop while a queued write
+                          to a closed bank of the rank is passed over by the pick of the stop's first cycle
+late_kill_seen            M16 and section 10: an ACT dropped by a ``blocked`` bit high in its issue cycle alone
+                          goes three cycles later, and the reference model counts each late kill
 ========================  ==========================================================================================
 
 3.2 Queue-with-pick unit tests
@@ -378,6 +398,8 @@ reset_sched     base, tracker    the scheduler reset with a request waiting, the
                                  (finding S5), URGENT_LATE judged against the urgent waits
 sr_full_credit  base             self-refresh requested with owed refresh at DUE_LEVEL, on one and two ranks
 mmt_commit      base, tracker    RAA_MMT lowered below live counts, banks blocked while work is queued
+late_kill       base             forced refreshes (FORCE_LEVEL 1) under traffic, a late kill seen at the ports
+                                 required
 vrr_ceiling     tracker          a VRR handshaken while the reservation blocks its bank (finding S4)
 ==============  ===============  ==============================================================================
 
@@ -509,8 +531,12 @@ traffic and not counted.
 * Repeated tags. Section 3.4 allows them, but the front-end model fails a
   second request with an outstanding tag, so no test presents one.
 * Counter wrap at 2^32 (section 13.5).
-* The write bound of section 11.5, and the read bound with other reads
-  queued. mode_read_starve measures the read bound with no other read queued.
+* The wait bound counts L from above (openings of the request's row in
+  which HIT_CAP column commands reached the bank), because the hit count is
+  not seen at the ports. The bound tests run without maintenance, so the
+  hold times of section 11.1 are not measured, and with no policy write
+  during a wait. Younger reads that pass a read without limit (section 11.6)
+  are not driven.
 * M9, M11, M12, M18, M21, M22 and M25 occur, if at all, in random traffic
   and are not counted. For M5 no test counts a pick in which a column command
   and a PRE to one bank were both ready. meet_col_pre_bank counts PREs issued
@@ -519,12 +545,12 @@ traffic and not counted.
   queue-with-pick bench checks it.
 * STATUS under traffic. Only mode_switch reads it while requests flow, on one
   rank without maintenance.
-* Several latencies of section 10 are not measured, among them the ACT two
-  cycles after a ``blocked`` bit falls and the handshake three cycles after
-  the previous one. ``rank_stop`` to ``rank_closed`` is judged only through the
-  DRAM model's check in every cycle. latency_idle accepts 1 to 3 cycles where
-  section 10 states 2, and 2 was measured.
-* The late kill at the top level is hit only by random tests (c_kill).
+* Several latencies of section 10 are not measured, among them the handshake
+  three cycles after the previous one. latency_idle accepts 1 to 3 cycles
+  where section 10 states 2, and 2 was measured.
+* A late kill is seen at the ports only against the reference model's pick
+  (an empty row slot where a queued entry's command was surely ready). A kill
+  in a cycle in which the model's pick is not decided is not counted.
 * Formal proof. No scheduler property is proved. The progress proof named by
   the design review for finding S1 does not exist in the project, and S1 rests
   on the tests of section 3.4 and the ordering model.
