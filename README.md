@@ -469,8 +469,13 @@ Each figure names the make target and test that measured it.
 | random reads over the 32 banks of one rank, adaptive close | at least 85 % of the tighter of data bus and tFAW (0.5 a cycle) | 0.500 RD a cycle, 100.0 % | `make test-sched`, perf_random_read |
 | idle latency from the request handshake | RD of a hit and ACT of a closed bank within 3 cycles | 2 cycles each | `make test-sched`, latency_idle |
 | urgent maintenance handshake under traffic | within 48 cycles | longest wait 36 cycles over 196 urgent handshakes | `make test-sched`, urgent_budget |
+| wait of every request from its handshake to its column command, against the bound of section 11 of the specification computed per request, at the device model and two other register sets with HIT_CAP >= WR_MIN + 2, no maintenance | every wait within its bound | every wait within its bound; highest share of the bound 0.743 for a read (1,362 of 1,832 cycles) and 0.915 for a write (2,047 of 2,238); longest read wait 4,326 cycles (bound 29,736), longest write wait 4,116 (bound 6,982) | `make test-sched`, bound_read_stream, bound_hit_cap, bound_write_aged |
+| reads and writes issued under a write stream that keeps the write queue full, reads offered at 0.3 a cycle, 10,000 cycles | a figure, no target (every read within its bound, data compared) | device model: 612 reads and 2,738 writes, read share 18.3 %; WR_MIN 2, HIT_CAP 4, WR_HIGH 8: 989 and 1,295, 43.3 % | `make test-sched`, perf_write_heavy |
+| first cycle of `rank_closed` after `rank_stop` | the cycle of section 8 of the specification | exact for an idle rank, an open bank (TRP after its PREab) and a maintenance request; one cycle late with a queued entry passed over by the pick (section 9.6) | `make test-sched`, rank_closed_stop, rank_closed_passed_over |
+| late kill, `blocked` high in the ACT's issue cycle alone | ACT dropped, then issued three cycles later | 4 of 4 ACTs dropped and issued three cycles later, each counted by the reference model | `make test-sched`, late_kill_seen |
+| late kill with the engine, forced refreshes at FORCE_LEVEL 1 under traffic, 60,000 cycles | at least one seen at the ports | 12 late kills, no empty row slot without a cause | `make test-sys`, late_kill (base build) |
 | scheduler test list | every test passes | 64 passed, 0 failed | `make test-sched` |
-| system test list, both engine builds | every test passes | 12 passed, 0 failed | `make test-sys` |
+| system test list, both engine builds | every test passes | 12 passed, 0 failed before late_kill was added; late_kill passed alone on the base build, the rest of the list was not run again | `make test-sys` |
 | scheduler mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 27 killed, 1 proved equivalent, 2 waived (m24, m27) | `make mutants-sched` |
 | Murphi models | no error, each under 5 minutes | both pass: ordering 3,583,547 states in 4 min 39 s, pipeline 823,408 states in 3 min 30 s | `make model` |
 | setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | +0.8 ps, 227,494 cells, 21,036 registers | `make synth-sched` |
@@ -506,8 +511,9 @@ refresh cause at any time while the bank was closed with work queued for it.
 The directed cases are the VRR reservation at the ceiling with the VRR's bank
 blocked (vrr_ceiling), a reset of the engine alone and of the scheduler alone
 in mid-traffic with an access in the first cycle after each (reset_engine,
-reset_sched), self-refresh entry with credit owed (sr_full_credit) and an
-RAA_MMT commit that lowers the ceiling under queued traffic (mmt_commit).
+reset_sched), self-refresh entry with credit owed (sr_full_credit), an
+RAA_MMT commit that lowers the ceiling under queued traffic (mmt_commit) and
+forced refreshes whose drain kills an ACT in flight (late_kill).
 
 ### 9.6 Known issues
 
@@ -530,15 +536,21 @@ Each line gives the issue and its reason.
   (section 6.7 of the specification, the fix of the read starvation that the
   ordering model found), so in the random tests with a steady write stream the
   block serves 700 to 960 reads against 2,400 to 3,700 writes in 14,000
-  cycles. The rule is as specified, and its cost to read bandwidth under
-  write-heavy traffic has not been measured against a target.
-- The bound on a read's wait (section 11 of the specification) holds only for
+  cycles. The rule is as specified. perf_write_heavy reports its cost to read
+  bandwidth under a full write queue (section 9.5) as a figure, without a
+  target.
+- The wait bounds (section 11 of the specification) hold only for
   HIT_CAP >= WR_MIN + 2, which the registers do not enforce, and younger reads
-  can delay a read without limit. Neither is tested.
+  can delay a read without limit. The bound tests run at three register sets
+  that meet the condition, without maintenance, and count the hit-cap lapses
+  L from above, because the hit count is not seen at the ports. A register
+  set below the condition and an unlimited stream of younger reads are not
+  tested.
 - `rank_closed` can rise one cycle later than the earliest cycle that section
   8 of the specification allows: a queued entry whose bank could take an ACT
   holds it low in the first cycle of a stop even when the pick passes it over.
-  It is never early.
+  It is never early. rank_closed_passed_over fails for it and is listed in
+  `dv/sched/tests/known_issues.txt`.
 - The Murphi models are cut to one read entry (ordering) and one write entry
   (pipeline), and their cuts are listed in `model/README.rst`. The pipeline
   model's deadlock detection fires when the whole pipeline stops but not on
