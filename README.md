@@ -474,7 +474,7 @@ Each figure names the make target and test that measured it.
 | first cycle of `rank_closed` after `rank_stop` | the cycle of section 8 of the specification | exact for an idle rank, an open bank (TRP after its PREab) and a maintenance request; one cycle late with a queued entry passed over by the pick (section 9.6) | `make test-sched`, rank_closed_stop, rank_closed_passed_over |
 | late kill, `blocked` high in the ACT's issue cycle alone | ACT dropped, then issued three cycles later | 4 of 4 ACTs dropped and issued three cycles later, each counted by the reference model | `make test-sched`, late_kill_seen |
 | late kill with the engine, forced refreshes at FORCE_LEVEL 1 under traffic, 60,000 cycles | at least one seen at the ports | 12 late kills, no empty row slot without a cause | `make test-sys`, late_kill (base build) |
-| scheduler test list | every test passes | 64 passed, 0 failed | `make test-sched` |
+| scheduler test list | every test passes | 70 passed, 0 failed, and the known issue rank_closed_passed_over failing for its listed reason (section 9.6) | `make test-sched` |
 | system test list, both engine builds | every test passes | 12 passed, 0 failed before late_kill was added; late_kill passed alone on the base build, the rest of the list was not run again | `make test-sys` |
 | scheduler mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 27 killed, 1 proved equivalent, 2 waived (m24, m27) | `make mutants-sched` |
 | Murphi models | no error, each under 5 minutes | both pass: ordering 3,583,547 states in 4 min 39 s, pipeline 823,408 states in 3 min 30 s | `make model` |
