@@ -3,8 +3,11 @@
 # =============================================================================
 
 # The caller sets PNR_RUN (the run name), PNR_TOP (the module laid out),
-# PNR_NETLIST (the synthesized netlist) and PNR_MACROS (register-file macros
-# of the run, empty for none).
+# PNR_NETLIST (the synthesized netlist), PNR_MACROS (register-file macros
+# of the run, empty for none), PNR_SDC (the constraints, the engine's when
+# empty), and for a unit with many ports PNR_UTILIZATION (the core
+# utilization in percent, 45 when empty) and PNR_PIN_TRACKS (the pin pitch
+# in tracks).
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM        = asap7
@@ -12,7 +15,7 @@ export DESIGN_NAME     = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_RUN)
 
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE            = $(PNR_DIR)../crn.sdc
+export SDC_FILE            = $(or $(PNR_SDC),$(PNR_DIR)../crn.sdc)
 
 # -----------------------------------------------------------------------------
 # Corners
@@ -28,10 +31,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION  = 45
+export CORE_UTILIZATION  = $(or $(PNR_UTILIZATION),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# A unit with thousands of ports is laid out on a die sized for its pins,
+# with a pin on every track of the edge layers.
+ifneq ($(PNR_PIN_TRACKS),)
+export PLACE_PINS_ARGS = -min_distance $(PNR_PIN_TRACKS) -min_distance_in_tracks
+endif
 
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*

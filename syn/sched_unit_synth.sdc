@@ -1,0 +1,12 @@
+# =============================================================================
+# sched_unit_synth.sdc : unit exceptions that hold only before placement
+# =============================================================================
+
+# Read after sched_unit.sdc by synthesis only, for the reason given in
+# sched_synth.sdc: the reset stays unbuffered until placement. The hazard
+# unit has no reset port.
+set reset_ports [get_ports -quiet rst_n]
+
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
