@@ -108,30 +108,80 @@ PNR_TRACKER_base     := 0
 PNR_TRACKER_trk_pipe := 1
 PNR_TRACKER_vrr_gen  := 1
 
+# The command scheduler (crn_sched), far above the size that the flow takes
+# whole, is laid out unit by unit from syn/sched_unit.sdc, each unit behind a
+# layout wrapper of syn/pnr/sched/ that gives its interfaces flat ports. The
+# queues run at 16 entries through DEPTH. The bank table has no size
+# parameter and is not laid out. doc/sched/layout.rst gives the reasons.
+PNR_SCHED_RUNS := sched_pick sched_hazard sched_regs sched_maint sched_issue \
+                  sched_rq16 sched_wq16
+PNR_SCHED_UNITS := pick hazard regs maint issue
+
+$(foreach u,$(PNR_SCHED_UNITS),$(eval PNR_TOP_sched_$(u) := crn_sched_$(u)_flat))
+PNR_TOP_sched_rq16    := crn_sched_queue_flat
+PNR_TOP_sched_wq16    := crn_sched_queue_flat
+PNR_PARAMS_sched_rq16 := DEPTH=16 WRITE=0
+PNR_PARAMS_sched_wq16 := DEPTH=16 WRITE=1
+
+# The hazard unit holds no register, so its check names no clock
+PNR_CLOCKS_sched_hazard := none
+
+# Core utilization of the units whose ports, not cells, set the die
+PNR_UTIL_sched_pick   := 8
+PNR_UTIL_sched_hazard := 10
+PNR_UTIL_sched_maint  := 8
+PNR_UTIL_sched_rq16   := 30
+PNR_UTIL_sched_wq16   := 30
+
+$(foreach r,$(PNR_SCHED_RUNS), \
+  $(eval PNR_UNIT_$(r)      := $(PNR_TOP_$(r))) \
+  $(eval PNR_TRACKER_$(r)   := -) \
+  $(eval PNR_F_$(r)         := $(SCHED_F)) \
+  $(eval PNR_WRAP_$(r)      := syn/pnr/sched/$(PNR_TOP_$(r)).sv) \
+  $(eval PNR_SDC_$(r)       := syn/sched_unit.sdc) \
+  $(eval PNR_PIN_TRACKS_$(r) := 1) \
+  $(eval PNR_SYNTH_SDC_$(r) := syn/sched_unit.sdc syn/sched_unit_synth.sdc))
+
+# Per-run settings left unset take the engine's
+pnr_sdc       = $(or $(PNR_SDC_$(1)),syn/crn.sdc)
+pnr_synth_sdc = $(or $(PNR_SYNTH_SDC_$(1)),$(SYNTH_SDC))
+pnr_clocks    = $(filter-out none,$(or $(PNR_CLOCKS_$(1)),clk))
+pnr_files     = $(if $(PNR_WRAP_$(1)),$(PNR_DIR)/$(1)/files.f,$(PNR_F_$(1)))
+
 # Slow-corner Liberty files of the equivalence check, unpacked
 EQ_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 
-.PHONY: pnr pnr-report netlist-checks
+.PHONY: pnr pnr-sched pnr-report netlist-checks
 
 # Every run is checked and proved even when another one misses
 pnr: $(PNR_RUNS:%=pnr-layout-%)
 	$(MAKE) -k pnr-report $(PNR_RUNS:%=pnr-eq-%)
 
-pnr-report:
-	python3 syn/pnr/figures.py $(foreach r,$(PNR_RUNS),$(r)=$(PNR_DIR)/$(r)/flow/reports/asap7/$(r)/base)
+pnr-sched: $(PNR_SCHED_RUNS:%=pnr-layout-%)
+	$(MAKE) -k pnr-report PNR_REPORT_RUNS="$(PNR_SCHED_RUNS)" $(PNR_SCHED_RUNS:%=pnr-eq-%)
 
+PNR_REPORT_RUNS ?= $(PNR_RUNS)
+
+pnr-report:
+	python3 syn/pnr/figures.py $(foreach r,$(PNR_REPORT_RUNS),$(r)=$(PNR_DIR)/$(r)/flow/reports/asap7/$(r)/base)
+
+# A run with a layout wrapper reads its block's file list and the wrapper
 pnr-synth-%:
 	@[[ -n "$${FLOW_HOME:-}" ]] || { echo "pnr $*: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*
+	@$(if $(PNR_WRAP_$*),cat $(PNR_F_$*) > $(PNR_DIR)/$*/files.f \
+	  && echo $(PNR_WRAP_$*) >> $(PNR_DIR)/$*/files.f,true)
 	@echo "pnr $*: gatesyn, log in $(PNR_DIR)/$*/synth.log"
-	@GATESYN_VERSION="$$(gatesyn --version | head -n 1)" SYNTH_TOP=$(PNR_UNIT_$*) \
-	  SYNTH_STAGES=$(abspath $(PNR_DIR)/$*/synth/stages) \
-	  gatesyn tools/synth.tcl $* $(PNR_TRACKER_$*) $(PNR_F_$*) $(PNR_DIR)/$*/synth \
-	  $(PNR_DIR)/$*/synth.rpt $(JOBS) $(SYNTH_SDC) > $(PNR_DIR)/$*/synth.log 2>&1 \
-	  || { tail -n 30 $(PNR_DIR)/$*/synth.log; echo "pnr $*: gatesyn failed"; exit 1; }
+	@start=$$(date +%s); \
+	  GATESYN_VERSION="$$(gatesyn --version | head -n 1)" SYNTH_TOP=$(PNR_UNIT_$*) \
+	  SYNTH_PARAMS="$(PNR_PARAMS_$*)" SYNTH_STAGES=$(abspath $(PNR_DIR)/$*/synth/stages) \
+	  gatesyn tools/synth.tcl $* $(PNR_TRACKER_$*) $(call pnr_files,$*) $(PNR_DIR)/$*/synth \
+	  $(PNR_DIR)/$*/synth.rpt $(JOBS) $(call pnr_synth_sdc,$*) > $(PNR_DIR)/$*/synth.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/$*/synth.log; echo "pnr $*: gatesyn failed"; exit 1; }; \
+	  echo "pnr $*: synthesis took $$(( $$(date +%s) - start )) s"
 	@if grep 'SDC-002' $(PNR_DIR)/$*/synth.log; then \
 	  echo "pnr $*: a constraint was not applied"; exit 1; fi
 	@sed -n '1,/^area/p' $(PNR_DIR)/$*/synth.rpt
@@ -141,17 +191,25 @@ pnr-layout-%: pnr-synth-%
 	@[[ -x "$(LAYPNR)" ]] || { echo "pnr $*: laypnr not found"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/flow && mkdir -p $(PNR_DIR)/$*/flow
 	@echo "pnr $*: laypnr under OpenROAD-flow-scripts, log in $(PNR_DIR)/$*/flow.log"
-	@$(MAKE) -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
+	@start=$$(date +%s); \
+	  $(MAKE) -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) \
 	  PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) PNR_MACROS="$(PNR_MACROS_$*)" \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/netlist.v) \
+	  PNR_SDC=$(abspath $(call pnr_sdc,$*)) PNR_UTILIZATION=$(PNR_UTIL_$*) \
+	  PNR_PIN_TRACKS=$(PNR_PIN_TRACKS_$*) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 \
-	  || { tail -n 40 $(PNR_DIR)/$*/flow.log; echo "pnr $*: layout flow failed"; exit 1; }
+	  || { tail -n 40 $(PNR_DIR)/$*/flow.log; echo "pnr $*: layout flow failed"; exit 1; }; \
+	  echo "pnr $*: layout took $$(( $$(date +%s) - start )) s"
 	@echo "pnr $*: layout done, judged by make pnr-report"
 
 # eqcheck runs in the real folder, with its inputs one folder below. The
 # macros are boxes of both designs, so their Liberty file stays out.
+comma := ,
+space := $(subst ,, )
+pnr_clock_list = $(subst $(space),$(comma)$(space),$(strip $(foreach c,$(call pnr_clocks,$(1)),'$(c)')))
+
 pnr-eq-%:
 	@rm -rf $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/eq/in
 	@cd $(PNR_DIR)/$*/eq/in && cp $(abspath $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v) net.v \
@@ -160,8 +218,9 @@ pnr-eq-%:
 	       name=$$(basename $$lib .gz); \
 	       if [[ $$lib == *.gz ]]; then gzip -dc $$lib > $$name; else cp $$lib $$name; fi; done
 	gatesyn ref --top $(PNR_TOP_$*) $(if $(PNR_UNIT_$*),,-G TRACKER_EN=$(PNR_TRACKER_$*)) \
+	  $(PNR_PARAMS_$*:%=-G %) \
 	  $(PNR_MACROS_$*:%=--blackbox %) --findings $(PNR_DIR)/$*/eq/in/findings.txt \
-	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(PNR_F_$*) $(if $(PNR_MACROS_$*),$(MACRO_MODELS)) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
+	  -o $(PNR_DIR)/$*/eq/in/ref.v -f $(call pnr_files,$*) $(if $(PNR_MACROS_$*),$(MACRO_MODELS)) > $(PNR_DIR)/$*/eq/ref.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/eq/ref.log; echo "pnr $*: reference not written"; exit 1; }
 	@cd $(PNR_DIR)/$*/eq && { \
 	  echo "input_paths:"; \
@@ -173,15 +232,17 @@ pnr-eq-%:
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk']"; \
+	  echo "clock: [$(call pnr_clock_list,$*)]"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: 1800"; \
 	  echo "threads: $(JOBS)"; \
 	  echo "report_json: eq_report.json"; \
 	  } > job.yaml
 	@echo "pnr $*: eqcheck, log in $(PNR_DIR)/$*/eq/eq.log"
-	@cd $(PNR_DIR)/$*/eq && status=0 && { eqcheck --config job.yaml > eq.log 2>&1 || status=$$?; }; \
+	@cd $(PNR_DIR)/$*/eq && status=0 && start=$$(date +%s) \
+	  && { eqcheck --config job.yaml > eq.log 2>&1 || status=$$?; }; \
 	  tail -n 5 eq.log; \
+	  echo "pnr $*: equivalence check took $$(( $$(date +%s) - start )) s"; \
 	  if [[ $$status -eq 0 ]]; then echo "pnr $*: routed netlist equal to the RTL"; \
 	  else echo "pnr $*: equivalence not proved (exit $$status)"; exit 1; fi
 

@@ -5,8 +5,9 @@
 # gatesyn tools/synth.tcl BUILD TRACKER_EN FILELIST OUTDIR REPORT THREADS SDC..
 # The tool's version line comes in GATESYN_VERSION, because a script here
 # cannot run other programs. For a layout run of one unit, SYNTH_TOP names
-# the unit (TRACKER_EN is then not given), and SYNTH_STAGES the folder of
-# the inner stages that guide the equivalence check. The scheduler's build
+# the unit (TRACKER_EN is then not given), SYNTH_PARAMS its parameters as
+# NAME=VALUE words, and SYNTH_STAGES the folder of the inner stages that
+# guide the equivalence check. The scheduler's build
 # takes the same route, with SYNTH_TOP=crn_sched and - as its TRACKER_EN.
 
 lassign $argv build tracker_en filelist outdir report threads
@@ -16,6 +17,11 @@ set params    [list -parameter TRACKER_EN=$tracker_en]
 if {[info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne ""} {
   set top    $::env(SYNTH_TOP)
   set params {}
+  if {[info exists ::env(SYNTH_PARAMS)]} {
+    foreach param $::env(SYNTH_PARAMS) {
+      lappend params -parameter $param
+    }
+  }
 }
 set stage_args {}
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
