@@ -113,8 +113,9 @@ PNR_TRACKER_vrr_gen  := 1
 # layout wrapper of syn/pnr/sched/ that gives its interfaces flat ports. The
 # queues run at 16 entries through DEPTH. The bank table has no size
 # parameter and is not laid out. doc/sched/layout.rst gives the reasons.
-PNR_SCHED_RUNS := sched_pick sched_hazard sched_regs sched_maint sched_issue \
-                  sched_rq16 sched_wq16
+# The queues come first, so that make -j starts the two longest runs first.
+PNR_SCHED_RUNS := sched_rq16 sched_wq16 sched_pick sched_hazard sched_regs \
+                  sched_maint sched_issue
 PNR_SCHED_UNITS := pick hazard regs maint issue
 
 $(foreach u,$(PNR_SCHED_UNITS),$(eval PNR_TOP_sched_$(u) := crn_sched_$(u)_flat))
@@ -186,13 +187,16 @@ pnr-synth-%:
 	  echo "pnr $*: a constraint was not applied"; exit 1; fi
 	@sed -n '1,/^area/p' $(PNR_DIR)/$*/synth.rpt
 
-# Every stage is redone on each call: a layout run starts from its netlist
+# Every stage is redone on each call: a layout run starts from its netlist.
+# The flow's own Makefile names a stage's .sdc as a target without a rule,
+# so it stops under make -j. Its stages therefore run one after another
+# (-j1), while make -j can still run several layouts side by side.
 pnr-layout-%: pnr-synth-%
 	@[[ -x "$(LAYPNR)" ]] || { echo "pnr $*: laypnr not found"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/flow && mkdir -p $(PNR_DIR)/$*/flow
 	@echo "pnr $*: laypnr under OpenROAD-flow-scripts, log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); \
-	  $(MAKE) -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
+	  $(MAKE) -j1 -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) \
 	  PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) PNR_MACROS="$(PNR_MACROS_$*)" \
