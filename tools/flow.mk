@@ -113,7 +113,8 @@ PNR_TRACKER_vrr_gen  := 1
 # layout wrapper of syn/pnr/sched/ that gives its interfaces flat ports. The
 # queues run at 16 entries through DEPTH. The bank table has no size
 # parameter and is not laid out. doc/sched/layout.rst gives the reasons.
-# The queues come first, so that make -j starts the two longest runs first.
+# The two longest runs are listed first. Under make -j the order in which
+# the layouts start is make's own, and it did not follow this list.
 PNR_SCHED_RUNS := sched_rq16 sched_wq16 sched_pick sched_hazard sched_regs \
                   sched_maint sched_issue
 PNR_SCHED_UNITS := pick hazard regs maint issue
