@@ -32,8 +32,7 @@ The whole block is 227,494 cells in ``make synth-sched``, far above the
 40,000 cells that a run takes whole. A queue is above that size alone: at 16
 entries it already takes 38,062 cells, and its age matrix and same-bank pairs
 grow with the square of the depth. The five smaller units are laid out one by
-one, and both queues at a reduced depth. The table below lists the runs, in
-the order in which ``make pnr-sched`` starts them.
+one, and both queues at a reduced depth. The table below lists the runs.
 
 ============  ==========================  ==================================================
 Run           Top                         Contents
@@ -144,13 +143,13 @@ all paths, ports included.
 ============  ======  ==========  ==========  =========  ==========  =========  ========  ==========
 Run           Cells   Area (um2)  WC setup    WC hold    BC setup    BC hold    Unrouted  Router DRC
 ============  ======  ==========  ==========  =========  ==========  =========  ========  ==========
+sched_rq16    45,711     5,564.1  +9.8 ps     +89.9 ps   +422.9 ps   +40.7 ps   0         0
+sched_wq16    45,676     5,572.8  +40.1 ps    +71.2 ps   +441.0 ps   +34.0 ps   0         0
 sched_pick    11,460     1,173.4  +93.1 ps    +43.1 ps   +472.9 ps   +16.5 ps   0         0
 sched_hazard  14,129     1,423.2  +106.0 ps   +18.2 ps   +472.9 ps   +9.5 ps    0         0
 sched_regs     3,729       488.2  +107.6 ps   +54.9 ps   +697.8 ps   +17.5 ps   0         0
 sched_maint    3,687       391.6  +145.4 ps   +47.3 ps   +504.6 ps   +14.1 ps   0         0
 sched_issue    2,146       249.9  -77.1 ps    +37.9 ps   -37.3 ps    +11.2 ps   0         0
-sched_rq16    45,711     5,564.1  +9.8 ps     +89.9 ps   +422.9 ps   +40.7 ps   0         0
-sched_wq16    45,676     5,572.8  +40.1 ps    +71.2 ps   +441.0 ps   +34.0 ps   0         0
 ============  ======  ==========  ==========  =========  ==========  =========  ========  ==========
 
 The following table gives the cells of each run after synthesis, the result
@@ -162,26 +161,33 @@ of section 1.
 Run           Synthesis   Equivalence  Synthesis  Layout  Equivalence  Verdict
               cells                    time       time    time
 ============  ==========  ===========  =========  ======  ===========  ========
-sched_pick         8,100  proved       7 s        298 s   24 s         pass
-sched_hazard       8,149  proved       7 s        314 s   51 s         pass
-sched_regs         3,041  proved       5 s        392 s   11 s         pass
-sched_maint        2,387  proved       5 s        356 s   14 s         pass
-sched_issue        1,230  proved       2 s        323 s   4 s          FAIL
-sched_rq16        38,062  proved       65 s       1193 s  143 s        pass
-sched_wq16        37,853  proved       80 s       1108 s  137 s        pass
+sched_rq16        38,062  proved       81 s       931 s   185 s        pass
+sched_wq16        37,853  proved       95 s       775 s   177 s        pass
+sched_pick         8,100  proved       12 s       381 s   25 s         pass
+sched_hazard       8,149  proved       11 s       434 s   79 s         pass
+sched_regs         3,041  proved       8 s        286 s   14 s         pass
+sched_maint        2,387  proved       7 s        321 s   7 s          pass
+sched_issue        1,230  proved       2 s        261 s   3 s          FAIL
 ============  ==========  ===========  =========  ======  ===========  ========
 
-Six of the seven runs meet every criterion. The smallest margin among them is
-the WC setup slack of the read queue at 16 entries, +9.8 ps. Every routed
-netlist was proved equal to the RTL of its top.
+One run of ``make -j3 pnr-sched``, with three threads for each step, took
+27 min 30 s of wall-clock time and 1,562 s of processor time (user and
+system) on six cores that other jobs shared, and every step time above comes
+from it. The times grow with the load of the machine. An earlier run of the
+same steps, one target at a time, gave the same figures.
+
+Six of the seven runs meet every criterion, and the target fails on the
+seventh. The smallest margin among the six is the WC setup slack of the read
+queue at 16 entries, +9.8 ps. Every routed netlist was proved equal to the
+RTL of its top.
 
 The sched_issue run fails setup at both corners. Its worst path runs from
 ``rst_n`` through the gate of section 9 of the interface specification to
 ``act_valid``, and ``maint_ready`` is gated by ``rst_n`` in the same way.
 ``syn/sched.sdc`` gives ``rst_n`` the input delay of every other block input,
 30 % of the period, and these two outputs an output delay of 70 %, so the
-path has no time at all: it fails by the delay of the input buffer, one gate
-and the output buffer. The unit constraints keep the block's delays on these
+path has no time at all: it fails by the delay of the two port buffers and
+the two gates between them. The unit constraints keep the block's delays on these
 ports, so the whole block would fail in the same way. The fix lies in the
 block's constraints or in the reset gate of these outputs, and it has not
 been made. Synthesis does not time this path, because
