@@ -184,6 +184,38 @@ package crn_sched_pkg;
   } error_e;
 
   localparam int NUM_ERRORS = 4;
+  localparam int ERR_CAUSE_WIDTH = $clog2(NUM_ERRORS);
+
+  // First error of a set, as ERR_CAPTURE shows it
+  typedef struct packed {
+    logic                       valid;
+    logic [TAG_WIDTH-1:0]       tag;
+    logic [RANK_WIDTH-1:0]      rank;
+    logic [ERR_CAUSE_WIDTH-1:0] cause;
+  } err_capture_t;
+
+  // ---------------------------------------------------------------------------
+  // Event counters, in address order
+  // ---------------------------------------------------------------------------
+  typedef enum int unsigned {
+    COUNT_RD       = 0,
+    COUNT_WR       = 1,
+    COUNT_ACT      = 2,
+    COUNT_PRE      = 3,
+    COUNT_HIT      = 4,
+    COUNT_MISS     = 5,
+    COUNT_CONFLICT = 6,
+    COUNT_TURN     = 7,
+    COUNT_REFAB    = 8,
+    COUNT_REFSB    = 9,
+    COUNT_RFMAB    = 10,
+    COUNT_RFMSB    = 11,
+    COUNT_VRR      = 12
+  } count_e;
+
+  localparam int NUM_EVENT_COUNTERS = 13;
+
+  typedef logic [EVENT_COUNT_WIDTH-1:0] event_count_t;
 
   // ---------------------------------------------------------------------------
   // Block identifier

@@ -1,5 +1,5 @@
 // =============================================================================
-// crn_sched_regs.sv : scheduler APB4 registers, status and counters
+// crn_sched_regs.sv : scheduler APB4 register file and access checks
 // =============================================================================
 
 module crn_sched_regs
@@ -73,26 +73,8 @@ module crn_sched_regs
 
   localparam int NUM_SELS = 12;
 
-  // Counters, in address order from ADDR_COUNTERS
-  typedef enum int unsigned {
-    COUNT_RD       = 0,
-    COUNT_WR       = 1,
-    COUNT_ACT      = 2,
-    COUNT_PRE      = 3,
-    COUNT_HIT      = 4,
-    COUNT_MISS     = 5,
-    COUNT_CONFLICT = 6,
-    COUNT_TURN     = 7,
-    COUNT_REFAB    = 8,
-    COUNT_REFSB    = 9,
-    COUNT_RFMAB    = 10,
-    COUNT_RFMSB    = 11,
-    COUNT_VRR      = 12
-  } count_e;
-
-  localparam int NUM_COUNTERS = 13;
   localparam int COUNTER_SPAN_WIDTH = 6;
-  localparam int COUNTER_INDEX_WIDTH = $clog2(NUM_COUNTERS);
+  localparam int COUNTER_INDEX_WIDTH = $clog2(NUM_EVENT_COUNTERS);
 
   // ---------------------------------------------------------------------------
   // Field positions
@@ -121,45 +103,28 @@ module crn_sched_regs
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  localparam int CAUSE_WIDTH = $clog2(NUM_ERRORS);
+  logic                     pready_q;
+  logic                     pslverr_q;
+  word_t                    prdata_q;
+  logic    [  NUM_SELS-1:0] write_sel_q;
+  word_t                    write_data_q;
 
-  typedef logic [EVENT_COUNT_WIDTH-1:0] count_t;
-  typedef logic [1:0] step_t;
+  logic                     en_q;
+  logic                     page_close_q;
+  logic    [ NUM_RANKS-1:0] rank_en_q;
+  timing_t                  timing_q;
+  policy_t                  policy_q;
+  logic    [NUM_ERRORS-1:0] irq_en_q;
 
-  typedef struct packed {
-    logic                   valid;
-    logic [TAG_WIDTH-1:0]   tag;
-    logic [RANK_WIDTH-1:0]  rank;
-    logic [CAUSE_WIDTH-1:0] cause;
-  } capture_t;
-
-  logic                      pready_q;
-  logic                      pslverr_q;
-  word_t                     prdata_q;
-  logic     [  NUM_SELS-1:0] write_sel_q;
-  word_t                     write_data_q;
-
-  logic                      en_q;
-  logic                      page_close_q;
-  logic     [ NUM_RANKS-1:0] rank_en_q;
-  timing_t                   timing_q;
-  policy_t                   policy_q;
-  logic     [NUM_ERRORS-1:0] irq_en_q;
-  logic     [NUM_ERRORS-1:0] status_q;
-  capture_t                  capture_q;
-  logic                      irq_q;
-
-  count_t                    count_q      [NUM_COUNTERS];
-  logic                      col_seen_q;
-  logic                      col_write_q;
+  crn_sched_event_if event_bus ();
 
   // ---------------------------------------------------------------------------
   // APB phases
   // ---------------------------------------------------------------------------
   // A transfer is sampled in its setup phase, or again in an access phase that
   // waits, which happens only when the setup phase fell inside reset.
-  logic                      sample;
-  logic                      complete;
+  logic sample;
+  logic complete;
 
   assign sample   = psel && (!penable || !pready_q);
   assign complete = psel && penable && pready_q;
@@ -194,10 +159,10 @@ module crn_sched_regs
                  | (word_t'(stat.rank_closed) << STATUS_RANK_CLOSED_LSB)
                  | (word_t'(stat.rq_count) << STATUS_RQ_COUNT_LSB)
                  | (word_t'(stat.wq_count) << STATUS_WQ_COUNT_LSB);
-    word_capture = (word_t'(capture_q.valid) << CAPTURE_VALID_BIT)
-                 | (word_t'(capture_q.tag) << CAPTURE_TAG_LSB)
-                 | (word_t'(capture_q.rank) << CAPTURE_RANK_LSB)
-                 | word_t'(capture_q.cause);
+    word_capture = (word_t'(event_bus.capture.valid) << CAPTURE_VALID_BIT)
+                 | (word_t'(event_bus.capture.tag) << CAPTURE_TAG_LSB)
+                 | (word_t'(event_bus.capture.rank) << CAPTURE_RANK_LSB)
+                 | word_t'(event_bus.capture.cause);
     word_build   = word_t'(RQ_DEPTH)
                  | (word_t'(WQ_DEPTH) << FIELD1_LSB)
                  | (word_t'(NUM_RANKS) << BUILD_NUM_RANKS_LSB)
@@ -254,7 +219,7 @@ module crn_sched_regs
         read_only = 1'b1;
       end
       ADDR_ERR_STATUS: begin
-        read_word                  = word_t'(status_q);
+        read_word                  = word_t'(event_bus.status);
         decode_sel[SEL_ERR_STATUS] = 1'b1;
       end
       ADDR_ERR_CAPTURE: begin
@@ -304,10 +269,10 @@ module crn_sched_regs
 
     // Counters
     if ((paddr[APB_ADDR_WIDTH-1:COUNTER_SPAN_WIDTH] == ADDR_COUNTERS[APB_ADDR_WIDTH-1:COUNTER_SPAN_WIDTH])
-        && (paddr[1:0] == 2'b00) && (int'(counter_index) < NUM_COUNTERS)) begin
-      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        && (paddr[1:0] == 2'b00) && (int'(counter_index) < NUM_EVENT_COUNTERS)) begin
+      for (int k = 0; k < NUM_EVENT_COUNTERS; k++) begin
         if (int'(counter_index) == k) begin
-          read_word = count_q[k];
+          read_word = event_bus.count[k];
         end
       end
       mapped    = 1'b1;
@@ -519,167 +484,34 @@ module crn_sched_regs
   // ready is a register that follows an EN write from the cycle after it.
   logic en_next;
 
-  assign en_next        = write_en[SEL_CTRL] ? write_data_q[CTRL_EN_BIT] : en_q;
+  assign en_next                = write_en[SEL_CTRL] ? write_data_q[CTRL_EN_BIT] : en_q;
 
-  assign cfg.en         = en_next;
-  assign cfg.page_close = page_close_q;
-  assign cfg.rank_en    = rank_en_q;
-  assign cfg.timing     = timing_q;
-  assign cfg.policy     = policy_q;
-
-  // ---------------------------------------------------------------------------
-  // Errors and capture
-  // ---------------------------------------------------------------------------
-  logic     [NUM_ERRORS-1:0] raise;
-  logic     [NUM_ERRORS-1:0] status_clear;
-  logic     [NUM_ERRORS-1:0] status_kept;
-  logic     [NUM_ERRORS-1:0] status_next;
-  capture_t                  raise_capture;
-
-  assign raise[ERR_RD_RANK_OFF] = stat.drop[0];
-  assign raise[ERR_WR_RANK_OFF] = stat.drop[1];
-  assign raise[ERR_URGENT_LATE] = stat.urgent_late;
-  assign raise[ERR_MAINT_RANK_OFF] = stat.maint_rank_off;
-
-  assign status_clear = write_en[SEL_ERR_STATUS] ? write_data_q[NUM_ERRORS-1:0] : '0;
-  assign status_kept = status_q & ~status_clear;
-  assign status_next = status_kept | raise;
-
-  // Lowest raised cause wins when several rise together
-  always_comb begin
-    raise_capture       = '0;
-    raise_capture.valid = 1'b1;
-    if (raise[ERR_RD_RANK_OFF]) begin
-      raise_capture.cause = CAUSE_WIDTH'(ERR_RD_RANK_OFF);
-      raise_capture.rank  = stat.drop_rank[0];
-      raise_capture.tag   = stat.drop_tag[0];
-    end else if (raise[ERR_WR_RANK_OFF]) begin
-      raise_capture.cause = CAUSE_WIDTH'(ERR_WR_RANK_OFF);
-      raise_capture.rank  = stat.drop_rank[1];
-      raise_capture.tag   = stat.drop_tag[1];
-    end else if (raise[ERR_URGENT_LATE]) begin
-      raise_capture.cause = CAUSE_WIDTH'(ERR_URGENT_LATE);
-      raise_capture.rank  = stat.maint_rank;
-    end else begin
-      raise_capture.cause = CAUSE_WIDTH'(ERR_MAINT_RANK_OFF);
-      raise_capture.rank  = stat.maint_rank;
-    end
-  end
-
-  // An error that arrives with a clear that empties ERR_STATUS is the first
-  // one of the new set and is captured.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      status_q  <= '0;
-      capture_q <= '0;
-      irq_q     <= 1'b0;
-    end else begin
-      status_q <= status_next;
-      irq_q    <= |(status_q & irq_en_q);
-      if ((raise != '0) && (status_kept == '0)) begin
-        capture_q <= raise_capture;
-      end else if (status_next == '0) begin
-        capture_q <= '0;
-      end
-    end
-  end
-
-  // Reset forces irq low in its first cycle too, before the flop clears
-  assign irq = irq_q && rst_n;
+  assign cfg.en                 = en_next;
+  assign cfg.page_close         = page_close_q;
+  assign cfg.rank_en            = rank_en_q;
+  assign cfg.timing             = timing_q;
+  assign cfg.policy             = policy_q;
 
   // ---------------------------------------------------------------------------
-  // Counter events
+  // Errors, interrupt and counters
   // ---------------------------------------------------------------------------
-  function automatic step_t pair_count(input logic [1:0] events);
-    return step_t'(events[0]) + step_t'(events[1]);
-  endfunction
+  assign event_bus.status_clear = write_en[SEL_ERR_STATUS] ? write_data_q[NUM_ERRORS-1:0] : '0;
+  assign event_bus.irq_en       = irq_en_q;
 
-  logic row_issued;
-  logic col_read;
-  logic col_write;
-  logic turn;
-  step_t step[NUM_COUNTERS];
-
-  assign row_issued = issue.row_valid;
-  assign col_read = issue.col_valid && ((issue.col_cmd == COL_RD) || (issue.col_cmd == COL_RDA));
-  assign col_write = issue.col_valid && ((issue.col_cmd == COL_WR) || (issue.col_cmd == COL_WRA));
-  assign turn = col_seen_q && ((col_read && col_write_q) || (col_write && !col_write_q));
-
-  always_comb begin
-    step[COUNT_RD] = step_t'(col_read);
-    step[COUNT_WR] = step_t'(col_write);
-    step[COUNT_ACT] = step_t'(row_issued && (issue.row_cmd == ROW_ACT));
-    step[COUNT_PRE]      = step_t'(row_issued && ((issue.row_cmd == ROW_PRE)
-                                               || (issue.row_cmd == ROW_PRESB)
-                                               || (issue.row_cmd == ROW_PREAB)));
-    step[COUNT_HIT] = pair_count(stat.alloc_hit);
-    step[COUNT_MISS] = pair_count(stat.alloc_miss);
-    step[COUNT_CONFLICT] = pair_count(stat.alloc_conflict);
-    step[COUNT_TURN] = step_t'(turn);
-    step[COUNT_REFAB] = step_t'(row_issued && issue.maint_hs && (issue.row_cmd == ROW_REFAB));
-    step[COUNT_REFSB] = step_t'(row_issued && issue.maint_hs && (issue.row_cmd == ROW_REFSB));
-    step[COUNT_RFMAB] = step_t'(row_issued && issue.maint_hs && (issue.row_cmd == ROW_RFMAB));
-    step[COUNT_RFMSB] = step_t'(row_issued && issue.maint_hs && (issue.row_cmd == ROW_RFMSB));
-    step[COUNT_VRR] = step_t'(row_issued && issue.maint_hs && issue.row_vrr);
-  end
-
-  // Direction of the last column command since reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      col_seen_q  <= 1'b0;
-      col_write_q <= 1'b0;
-    end else if (issue.col_valid) begin
-      col_seen_q  <= 1'b1;
-      col_write_q <= col_write;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Counters
-  // ---------------------------------------------------------------------------
-  // The sums are formed from the count alone and the event only selects one,
-  // to keep the late kill of the issue stage off the 32-bit adders.
-  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_count
-    count_t plus_one;
-    count_t plus_two;
-
-    assign plus_one = count_q[c] + count_t'(1);
-    assign plus_two = count_q[c] + count_t'(2);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        count_q[c] <= '0;
-      end else begin
-        unique case (step[c])
-          step_t'(1): count_q[c] <= plus_one;
-          step_t'(2): count_q[c] <= plus_two;
-          default:    count_q[c] <= count_q[c];
-        endcase
-      end
-    end
-  end
+  crn_sched_events u_events (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .irq   (irq),
+      .stat  (stat),
+      .issue (issue),
+      .events(event_bus.events)
+  );
 
   // ---------------------------------------------------------------------------
   // Unused inputs
   // ---------------------------------------------------------------------------
   logic unused_inputs;
 
-  assign unused_inputs = ^{pprot,
-                           issue.row_rank,
-                           issue.row_group,
-                           issue.row_bank,
-                           issue.row_row,
-                           issue.row_banks,
-                           issue.row_queued,
-                           issue.row_write,
-                           issue.row_index,
-                           issue.col_rank,
-                           issue.col_group,
-                           issue.col_bank,
-                           issue.col_col,
-                           issue.col_tag,
-                           issue.col_write,
-                           issue.col_index,
-                           issue.col_auto_pre};
+  assign unused_inputs = ^{pprot};
 
 endmodule

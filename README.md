@@ -395,7 +395,8 @@ pipeline in `model/README.rst`. The C header is `sw/crn_sched_regs.h`.
  maint req --> crn_sched_maint -- holds, maintenance row command -------+     +-- blocked  |    +--------> maint_ready
         ^                                                                                  |
         +------------------------------ issue broadcast (every unit) <---------------------+
- APB4 <--> crn_sched_regs (timing and policy registers, status, counters, errors)
+ APB4 <--> crn_sched_regs (timing and policy registers, status, access checks)
+              +-- crn_sched_events (errors, capture, interrupt, counters)
 ```
 
 ### 9.2 Features
@@ -544,9 +545,7 @@ Each line gives the issue and its reason.
   model's deadlock detection fires when the whole pipeline stops but not on
   a stall of one bank, and it has no bounded-wait check. The ordering model
   takes about 4 min 40 s of its 5 min 30 s limit on a loaded machine.
-- The scheduler has no coverage run, no proofs and no layout yet. The
-  register unit's file (685 lines) is above the split point of about 600
-  lines of logic.
+- The scheduler has no coverage run, no proofs and no layout yet.
 - CI was not measured to the end on two cores, and it may not meet the
   100-minute limit there. A run of this revision under `taskset -c 0,1` was
   stopped after 41 minutes, still in the engine's coverage lane. In the other
