@@ -26,7 +26,7 @@ compares both picks in every cycle. The register header bench
 register map of the specification and the software header. The system test
 connects the scheduler to both builds of the Cornet-RFM engine.
 
-Bound checker modules in ``dv/sched/sva`` hold 146 ``assert property``
+Bound checker modules in ``dv/sched/sva`` hold 148 ``assert property``
 statements and 4 cover points. The top-level testbench and the system test
 bind all eight checkers. The queue-with-pick bench binds the queue and pick
 checkers only, because the hazard checker binds into the top level. A checker

@@ -243,32 +243,25 @@ module crn_sched
   // ---------------------------------------------------------------------------
   // Found one cycle ahead. The bank table's idle bit already looks one cycle
   // forward but leaves out the commands issued now, so those keep the rank
-  // open. With every bank of the rank idle, the pick can load only a
-  // maintenance candidate or a queued ACT for it. Both are taken from their
-  // sources rather than from the pick's output, which is the longest path of
-  // the block. The queued ACT term is wider than the pick: in the first cycle
-  // of a stop, a queued entry of the rank whose bank takes an ACT holds
-  // rank_closed low for one more cycle even when the pick passes it over.
-  logic [  NUM_RANKS-1:0] rank_closed_q;
-  logic [  NUM_RANKS-1:0] rank_closed_next;
-  logic [TOTAL_BANKS-1:0] act_waiting;
-
-  assign act_waiting = bank_bus.act_ready & (rq_cand.queued_banks | wq_cand.queued_banks);
+  // open. With every bank of the rank idle, no column command can be picked
+  // for it, and the row pick's load tells whether the row-slot register holds
+  // a command to the rank in the next cycle. This adds a rank compare after
+  // the row pick, as the issue stage's one-hot ACT select does.
+  logic [NUM_RANKS-1:0] rank_closed_q;
+  logic [NUM_RANKS-1:0] rank_closed_next;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank_closed
     logic issued_here;
-    logic maint_cand_here;
-    logic act_possible;
+    logic picked_here;
     logic maint_here;
 
     assign issued_here = (issue_bus.row_valid && (issue_bus.row_rank == RANK_WIDTH'(r)))
         || (issue_bus.col_valid && (issue_bus.col_rank == RANK_WIDTH'(r)));
-    assign maint_cand_here = maint_bus.cand_valid && (maint_bus.cand_rank == RANK_WIDTH'(r));
-    assign act_possible = !rank_stop_q[r] && (act_waiting[r*BANKS+:BANKS] != '0);
+    assign picked_here = slot_bus.row_load && (slot_bus.row_rank == RANK_WIDTH'(r));
     assign maint_here = maint_valid && (maint_rank == RANK_WIDTH'(r));
 
     assign rank_closed_next[r] = rank_stop[r] && bank_bus.rank_idle[r] && !bank_bus.unknown[r]
-        && !issued_here && !maint_cand_here && !act_possible && !maint_here;
+        && !issued_here && !picked_here && !maint_here;
   end
 
   always_ff @(posedge clk) begin

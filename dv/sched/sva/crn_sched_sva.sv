@@ -49,6 +49,10 @@ module crn_sched_sva
     input logic [     TOTAL_BANKS-1:0] pending_banks,
     input logic [       NUM_RANKS-1:0] rank_stop,
     input logic [       NUM_RANKS-1:0] rank_closed,
+    input logic                        slot_row_q_valid,
+    input logic [      RANK_WIDTH-1:0] slot_row_q_rank,
+    input logic                        slot_col_q_valid,
+    input logic [      RANK_WIDTH-1:0] slot_col_q_rank,
     input logic                        psel,
     input logic                        penable,
     input logic                        pready,
@@ -203,6 +207,16 @@ module crn_sched_sva
     a_closed_no_command_next :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rank_closed[r] |=> !(row_valid && (row_rank == r)) && !(col_valid && (col_rank == r)));
+
+    // Slot registers before the late kill, and the maintenance request
+    a_closed_slots_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rank_closed[r] |-> !(slot_row_q_valid && (slot_row_q_rank == r))
+                                     && !(slot_col_q_valid && (slot_col_q_rank == r)));
+
+    a_closed_no_maint_before :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rank_closed[r] |-> !$past(maint_valid && (maint_rank == r)));
   end
 
   // ---------------------------------------------------------------------------
@@ -261,6 +275,10 @@ bind crn_sched crn_sched_sva u_crn_sched_sva (
     .pending_banks(pending_banks),
     .rank_stop    (rank_stop),
     .rank_closed  (rank_closed),
+    .slot_row_q_valid(slot_bus.row_q_valid),
+    .slot_row_q_rank (slot_bus.row_q_rank),
+    .slot_col_q_valid(slot_bus.col_q_valid),
+    .slot_col_q_rank (slot_bus.col_q_rank),
     .psel         (psel),
     .penable      (penable),
     .pready       (pready),

@@ -536,10 +536,6 @@ Each line gives the issue and its reason.
 - The bound on a read's wait (section 11 of the specification) holds only for
   HIT_CAP >= WR_MIN + 2, which the registers do not enforce, and younger reads
   can delay a read without limit. Neither is tested.
-- `rank_closed` can rise one cycle later than the earliest cycle that section
-  8 of the specification allows: a queued entry whose bank could take an ACT
-  holds it low in the first cycle of a stop even when the pick passes it over.
-  It is never early.
 - The Murphi models are cut to one read entry (ordering) and one write entry
   (pipeline), and their cuts are listed in `model/README.rst`. The pipeline
   model's deadlock detection fires when the whole pipeline stops but not on
