@@ -27,8 +27,9 @@ dv/sched/sva/crn_sched_queue_sva.sv
 dv/sched/sva/crn_sched_hazard_sva.sv
 dv/sched/sva/crn_sched_pick_sva.sv
 dv/sched/sva/crn_sched_issue_sva.sv
+dv/tb/crn_tb_pkg.sv
+dv/tb/crn_tb_apb.sv
 dv/sched/tb/crn_sched_tb_pkg.sv
-dv/sched/tb/crn_sched_tb_apb.sv
 dv/sched/tb/crn_sched_tb_front.sv
 dv/sched/tb/crn_sched_tb_maint.sv
 dv/sched/tb/crn_sched_tb_dram.sv

@@ -118,6 +118,7 @@ module crn_sys_tb_engine
   crn_tb_apb u_apb (
       .clk    (clk),
       .rst_n  (rst_n),
+      .cycle  (cycle),
       .psel   (psel),
       .penable(penable),
       .pwrite (pwrite),
@@ -129,6 +130,8 @@ module crn_sys_tb_engine
       .pready (pready),
       .pslverr(pslverr)
   );
+
+  always @(u_apb.failure) fail(u_apb.failure_msg);
 
   crn_tb_model #(
       .TRACKER_EN(TRACKER_EN)

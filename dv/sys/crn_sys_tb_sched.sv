@@ -183,9 +183,13 @@ module crn_sys_tb_sched
   // ---------------------------------------------------------------------------
   // APB requester and front end
   // ---------------------------------------------------------------------------
-  crn_sched_tb_apb u_apb (
+  crn_tb_apb #(
+      .SWEEP    (1'b0),
+      .PPROT_LSB(2)
+  ) u_apb (
       .clk    (clk),
       .rst_n  (rst_n),
+      .cycle  (cycle),
       .psel   (psel),
       .penable(penable),
       .pwrite (pwrite),
@@ -197,6 +201,8 @@ module crn_sys_tb_sched
       .pready (pready),
       .pslverr(pslverr)
   );
+
+  always @(u_apb.failure) fail(u_apb.failure_msg);
 
   crn_sched_tb_front u_front (
       .clk          (clk),

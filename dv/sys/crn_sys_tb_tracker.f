@@ -29,7 +29,6 @@ dv/tb/crn_tb_apb.sv
 dv/tb/crn_tb_model.sv
 dv/tb/crn_tb_rank_chk.sv
 dv/sched/tb/crn_sched_tb_pkg.sv
-dv/sched/tb/crn_sched_tb_apb.sv
 dv/sched/tb/crn_sched_tb_front.sv
 dv/sched/tb/crn_sched_tb_dram.sv
 dv/sched/tb/crn_sched_tb_ref.sv

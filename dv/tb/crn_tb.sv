@@ -129,6 +129,7 @@ module crn_tb
   crn_tb_apb u_apb (
       .clk    (clk),
       .rst_n  (rst_n),
+      .cycle  (cycle),
       .psel   (psel),
       .penable(penable),
       .pwrite (pwrite),
@@ -140,6 +141,8 @@ module crn_tb
       .pready (pready),
       .pslverr(pslverr)
   );
+
+  always @(u_apb.failure) fail(u_apb.failure_msg);
 
   crn_tb_sched u_sched (
       .clk          (clk),

@@ -4,9 +4,15 @@
 
 module crn_tb_apb
   import crn_tb_pkg::*;
-(
+#(
+    // Engine register sweep after each reset
+    parameter bit SWEEP     = 1'b1,
+    // Lowest address bit driven on PPROT
+    parameter int PPROT_LSB = 0
+) (
     input  logic        clk,
     input  logic        rst_n,
+    input  int          cycle,
     output logic        psel,
     output logic        penable,
     output logic        pwrite,
@@ -20,11 +26,29 @@ module crn_tb_apb
 );
 
   // ---------------------------------------------------------------------------
+  // Failure report
+  // ---------------------------------------------------------------------------
+  // The testbench waits on failure and ends the test with failure_msg. Only
+  // the first message is kept, because the test ends with it.
+  event  failure;
+  string failure_msg;
+  bit    failure_seen;
+
+  task automatic report_failure(input string msg);
+    if (!failure_seen) begin
+      failure_seen = 1'b1;
+      failure_msg  = msg;
+      ->failure;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Request slot
   // ---------------------------------------------------------------------------
   // Callers post one transfer and wait for it, so the bus sequence exists once
   // in the simulation model. A request posted at a clock edge starts its setup
-  // phase at the next edge.
+  // phase at the next edge, so a test that posts one right after it lets reset
+  // go places the setup phase in the first cycle after reset.
   bit          busy;
   bit          q_write;
   logic [11:0] q_addr;
@@ -33,14 +57,15 @@ module crn_tb_apb
   logic [31:0] r_data;
   bit          r_err;
   int          last_wait_states;
+  int          setup_cycle;
 
   // ---------------------------------------------------------------------------
   // Register sweep after reset
   // ---------------------------------------------------------------------------
-  // Every readable register is read once after each reset, the first setup
-  // phase in the first cycle after it, and the reference model compares each
-  // word in full. A request already posted goes first. A reset during the
-  // sweep drops the transfer under way and starts the sweep again.
+  // Every readable register of the engine is read once after each reset, the
+  // first setup phase in the first cycle after it, and the reference model
+  // compares each word in full. A request already posted goes first. A reset
+  // during the sweep drops the transfer under way and starts the sweep again.
   localparam int SWEEP_LEN = 38;
 
   logic [11:0] sweep_addr     [SWEEP_LEN];
@@ -63,6 +88,9 @@ module crn_tb_apb
     pprot            = '0;
     busy             = 1'b0;
     last_wait_states = 0;
+    setup_cycle      = 0;
+    failure_seen     = 1'b0;
+    failure_msg      = "";
     sweep_due        = 1'b0;
     sweep_active     = 1'b0;
     sweeps_done      = 0;
@@ -86,7 +114,7 @@ module crn_tb_apb
     for (int k = 0; k < 10; k++) sweep_addr[28+k] = A_TREFI + 12'(4 * k);
   end
 
-  always @(posedge rst_n) sweep_due = 1'b1;
+  always @(posedge rst_n) if (SWEEP) sweep_due = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Bus sequence
@@ -104,8 +132,9 @@ module crn_tb_apb
     paddr   <= addr;
     pwdata  <= write ? wdata : 32'h0;
     pstrb   <= write ? strb : 4'h0;
-    pprot   <= 3'(addr[2:0]);
+    pprot   <= 3'(addr[PPROT_LSB+:3]);
     dropped = 1'b0;
+    setup_cycle = cycle + 1;
     @(posedge clk);
     penable <= 1'b1;
     waits = 0;
@@ -118,7 +147,7 @@ module crn_tb_apb
       end
       waits++;
       if (waits > 16) begin
-        crn_tb.fail($sformatf("APB access to 0x%03h got no pready", addr));
+        report_failure($sformatf("APB access to 0x%03h got no pready", addr));
         break;
       end
     end
@@ -139,7 +168,7 @@ module crn_tb_apb
     for (int k = 0; k < SWEEP_LEN; k++) begin
       transfer(1'b0, sweep_addr[k], 32'h0, 4'h0, 1'b1, rdata, err, dropped);
       if (dropped) break;
-      if (err) crn_tb.fail($sformatf("APB read 0x%03h after reset refused", sweep_addr[k]));
+      if (err) report_failure($sformatf("APB read 0x%03h after reset refused", sweep_addr[k]));
       sweep_reads++;
     end
     sweep_active = 1'b0;
@@ -187,7 +216,7 @@ module crn_tb_apb
     logic [31:0] rdata;
     bit          err;
     xfer(1'b1, addr, data, 4'hF, rdata, err);
-    if (err) crn_tb.fail($sformatf("APB write 0x%03h data 0x%08h refused", addr, data));
+    if (err) report_failure($sformatf("APB write 0x%03h data 0x%08h refused", addr, data));
   endtask
 
   task automatic write_strb(input logic [11:0] addr, input logic [31:0] data,
@@ -196,14 +225,32 @@ module crn_tb_apb
     xfer(1'b1, addr, data, strb, rdata, err);
   endtask
 
+  // A write that the specification refuses: PSLVERR and no change
+  task automatic write_refused(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit          err;
+    xfer(1'b1, addr, data, 4'hF, rdata, err);
+    if (!err) report_failure($sformatf("APB write 0x%03h data 0x%08h not refused", addr, data));
+  endtask
+
   task automatic read(input logic [11:0] addr, output logic [31:0] data);
     bit err;
     xfer(1'b0, addr, 32'h0, 4'h0, data, err);
-    if (err) crn_tb.fail($sformatf("APB read 0x%03h refused", addr));
+    if (err) report_failure($sformatf("APB read 0x%03h refused", addr));
   endtask
 
   task automatic read_err(input logic [11:0] addr, output logic [31:0] data, output bit err);
     xfer(1'b0, addr, 32'h0, 4'h0, data, err);
+  endtask
+
+  task automatic expect_read(input logic [11:0] addr, input logic [31:0] value,
+                             input logic [31:0] mask);
+    logic [31:0] data;
+    read(addr, data);
+    if ((data & mask) != (value & mask)) begin
+      report_failure($sformatf("APB read 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h",
+                               addr, data, value, mask));
+    end
   endtask
 
 endmodule
