@@ -43,6 +43,13 @@ set blocked_in_max [expr {0.10 * $clk_period}]
 set_input_delay -max $blocked_in_max -clock clk [get_ports {blocked[*]}]
 set_input_delay -min $io_min         -clock clk [get_ports {blocked[*]}]
 
+# rst_n leaves the reset synchronizer's flop, so it arrives like blocked.
+# It gates maint_ready, the ACT monitor and the slot valids in the cycle it
+# falls, because no port may accept a transfer while the logic behind it is
+# in reset.
+set_input_delay -max $blocked_in_max -clock clk [get_ports rst_n]
+set_input_delay -min $io_min         -clock clk [get_ports rst_n]
+
 # The request port leaves the engine's arbiter registers, which also feed the
 # arbiter's own candidate compares, so their fan-out makes it later than
 # blocked.

@@ -63,6 +63,15 @@ set engine_outputs [get_ports -quiet {
   act_row[*]
 }]
 
+# rst_n leaves the reset synchronizer's flop and arrives like blocked, as in
+# the block's constraints
+set reset_inputs [get_ports -quiet rst_n]
+
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -max $blocked_in_max -clock clk $reset_inputs
+  set_input_delay -min $io_min         -clock clk $reset_inputs
+}
+
 if {[llength $blocked_inputs] > 0} {
   set_input_delay -max $blocked_in_max -clock clk $blocked_inputs
   set_input_delay -min $io_min         -clock clk $blocked_inputs
