@@ -221,12 +221,10 @@ module crn_sched
   // ---------------------------------------------------------------------------
   // Queued banks
   // ---------------------------------------------------------------------------
-  logic [TOTAL_BANKS-1:0] mode_queued_banks;
   logic [TOTAL_BANKS-1:0] queued_hit_banks;
   logic [TOTAL_BANKS-1:0] pending_banks_q;
 
-  assign mode_queued_banks = stat_bus.write_mode ? wq_cand.queued_banks : rq_cand.queued_banks;
-  assign queued_hit_banks  = rq_cand.hit_banks | wq_cand.hit_banks;
+  assign queued_hit_banks = rq_cand.hit_banks | wq_cand.hit_banks;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -427,7 +425,8 @@ module crn_sched
       .maint_banks      (maint_banks),
       .maint_row        (maint_row),
       .rank_stop_q      (rank_stop_q),
-      .mode_queued_banks(mode_queued_banks),
+      .read_queued_next (rq_cand.queued_banks_next),
+      .write_queued_next(wq_cand.queued_banks_next),
       .cfg              (cfg_bus),
       .bank             (bank_bus),
       .issue            (issue_bus),

@@ -37,6 +37,7 @@ interface crn_sched_cand_if #(
   logic [    TOTAL_BANKS-1:0] elig_miss_banks;
   logic [    TOTAL_BANKS-1:0] hit_banks;
   logic [    TOTAL_BANKS-1:0] queued_banks;
+  logic [    TOTAL_BANKS-1:0] queued_banks_next;
   logic [    COUNT_WIDTH-1:0] count;
 
   // From the pick: the other queue's hits and the masks
@@ -72,6 +73,7 @@ interface crn_sched_cand_if #(
       output elig_miss_banks,
       output hit_banks,
       output queued_banks,
+      output queued_banks_next,
       output count,
       input other_hit_banks,
       input inelig_banks,

@@ -14,7 +14,8 @@ module crn_sched_maint
     input logic                    [      BANKS-1:0] maint_banks,
     input logic                    [  ROW_WIDTH-1:0] maint_row,
     input logic                    [  NUM_RANKS-1:0] rank_stop_q,
-    input logic                    [TOTAL_BANKS-1:0] mode_queued_banks,
+    input logic                    [TOTAL_BANKS-1:0] read_queued_next,
+    input logic                    [TOTAL_BANKS-1:0] write_queued_next,
           crn_sched_cfg_if.unit                      cfg,
           crn_sched_bank_if.unit                     bank,
           crn_sched_issue_if.unit                    issue,
@@ -61,6 +62,18 @@ module crn_sched_maint
     end
   end
 
+  // Queued entries on the target banks, one flag per mode
+  logic [TOTAL_BANKS-1:0] live_flat_target;
+  logic                   live_read_clear;
+  logic                   live_write_clear;
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_live_target
+    assign live_flat_target[r*BANKS+:BANKS] = (maint_rank == RANK_WIDTH'(r)) ? live_target : '0;
+  end
+
+  assign live_read_clear  = (read_queued_next & live_flat_target) == '0;
+  assign live_write_clear = (write_queued_next & live_flat_target) == '0;
+
   // ---------------------------------------------------------------------------
   // Request copy and per-request state
   // ---------------------------------------------------------------------------
@@ -72,8 +85,11 @@ module crn_sched_maint
   logic       [             BANKS-1:0] req_banks_q;
   logic       [         ROW_WIDTH-1:0] req_row_q;
   logic       [             BANKS-1:0] req_target_q;
+  logic       [       TOTAL_BANKS-1:0] req_flat_target_q;
   logic       [        BANK_WIDTH-1:0] req_lowest_q;
   logic                                serve_q;
+  logic                                read_clear_q;
+  logic                                write_clear_q;
   logic       [       DEFER_WIDTH-1:0] wait_q;
   logic       [URGENT_TIMER_WIDTH-1:0] urgent_count_q;
 
@@ -110,37 +126,45 @@ module crn_sched_maint
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_valid_q    <= 1'b0;
-      req_cmd_q      <= MAINT_REFAB;
-      req_rank_q     <= '0;
-      req_banks_q    <= '0;
-      req_row_q      <= '0;
-      req_target_q   <= '0;
-      req_lowest_q   <= '0;
-      serve_q        <= 1'b0;
-      wait_q         <= '0;
-      urgent_count_q <= '0;
+      req_valid_q       <= 1'b0;
+      req_cmd_q         <= MAINT_REFAB;
+      req_rank_q        <= '0;
+      req_banks_q       <= '0;
+      req_row_q         <= '0;
+      req_target_q      <= '0;
+      req_flat_target_q <= '0;
+      req_lowest_q      <= '0;
+      serve_q           <= 1'b0;
+      read_clear_q      <= 1'b0;
+      write_clear_q     <= 1'b0;
+      wait_q            <= '0;
+      urgent_count_q    <= '0;
     end else begin
-      req_valid_q    <= live_on;
-      req_cmd_q      <= live_cmd;
-      req_rank_q     <= maint_rank;
-      req_banks_q    <= maint_banks;
-      req_row_q      <= maint_row;
-      req_target_q   <= live_target;
-      req_lowest_q   <= live_lowest;
-      serve_q        <= serve_next;
-      wait_q         <= live_on ? wait_next : '0;
-      urgent_count_q <= live_on ? urgent_next : '0;
+      req_valid_q       <= live_on;
+      req_cmd_q         <= live_cmd;
+      req_rank_q        <= maint_rank;
+      req_banks_q       <= maint_banks;
+      req_row_q         <= maint_row;
+      req_target_q      <= live_target;
+      req_flat_target_q <= live_flat_target;
+      req_lowest_q      <= live_lowest;
+      serve_q           <= serve_next;
+      read_clear_q      <= live_read_clear;
+      write_clear_q     <= live_write_clear;
+      wait_q            <= live_on ? wait_next : '0;
+      urgent_count_q    <= live_on ? urgent_next : '0;
     end
   end
 
   // A non-urgent request is served in any pick that finds no queued entry of
-  // the current mode on its banks, so this term stays outside the register.
-  // The defer compare is repeated here with the policy value of this cycle,
-  // so that a lowered MAINT_DEFER acts in the cycle after its write.
+  // the current mode on its banks. Both queues' summaries are compared a
+  // cycle ahead, from their next values, and the mode of this pick chooses
+  // one flag, so the hold leaves the copy registers a few gates deep. The
+  // defer compare is repeated here with the policy value of this cycle, so
+  // that a lowered MAINT_DEFER acts in the cycle after its write.
   assign serving = req_valid_q
       && (serve_q || (wait_q > cfg.policy.maint_defer)
-          || ((mode_queued_banks[req_rank_q*BANKS+:BANKS] & req_target_q) == '0));
+          || (stat.write_mode ? write_clear_q : read_clear_q));
 
   // ---------------------------------------------------------------------------
   // Error events
@@ -237,9 +261,9 @@ module crn_sched_maint
   logic [TOTAL_BANKS-1:0] served_banks;
   logic [TOTAL_BANKS-1:0] unknown_banks;
 
+  assign served_banks = serving ? req_flat_target_q : '0;
+
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_hold
-    assign served_banks[r*BANKS+:BANKS] =
-        (serving && (req_rank_q == RANK_WIDTH'(r))) ? req_target_q : '0;
     assign unknown_banks[r*BANKS+:BANKS] = {BANKS{bank.unknown[r]}};
   end
 
@@ -267,9 +291,6 @@ module crn_sched_maint
   // ---------------------------------------------------------------------------
   // Handshake and preparing precharge
   // ---------------------------------------------------------------------------
-  logic [          BANKS-1:0] rank_idle_banks;
-  logic [          BANKS-1:0] rank_open_banks;
-  logic [FLAT_BANK_WIDTH-1:0] req_flat;
   logic                       req_all_bank;
   logic                       req_same_bank;
   logic                       req_vrr;
@@ -280,15 +301,14 @@ module crn_sched_maint
   logic                       hs_valid;
   logic                       prep_valid;
 
-  assign rank_idle_banks = bank.idle[req_rank_q*BANKS+:BANKS];
-  assign rank_open_banks = bank.open[req_rank_q*BANKS+:BANKS];
-  assign req_flat        = {req_rank_q, req_lowest_q};
+  // The target banks are kept flat over all ranks, so the bank state is read
+  // by AND and OR rather than through a rank mux. A VRR has one target bank.
   assign req_all_bank    = maint_all_bank(req_cmd_q);
   assign req_same_bank   = maint_same_bank(req_cmd_q);
   assign req_vrr         = req_cmd_q == MAINT_VRR;
   assign req_known_rank  = !bank.unknown[req_rank_q];
-  assign targets_idle    = (req_target_q & ~rank_idle_banks) == '0;
-  assign targets_open    = (req_target_q & rank_open_banks) != '0;
+  assign targets_idle    = (req_flat_target_q & ~bank.idle) == '0;
+  assign targets_open    = (req_flat_target_q & bank.open) != '0;
 
   always_comb begin
     if (req_all_bank) begin
@@ -296,12 +316,12 @@ module crn_sched_maint
     end else if (req_same_bank) begin
       prep_ready = bank.set_pre_ready[req_rank_q][req_lowest_q[SET_WIDTH-1:0]];
     end else begin
-      prep_ready = bank.pre_ready[req_flat];
+      prep_ready = (req_flat_target_q & bank.pre_ready) != '0;
     end
   end
 
   assign hs_valid = serving && req_known_rank && targets_idle
-      && (!req_vrr || bank.act_ready[req_flat]);
+      && (!req_vrr || ((req_flat_target_q & bank.act_ready) != '0));
   assign prep_valid = serving && req_known_rank && targets_open && prep_ready;
 
   // ---------------------------------------------------------------------------

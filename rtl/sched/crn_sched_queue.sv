@@ -492,6 +492,7 @@ module crn_sched_queue
   assign cand.elig_miss_banks = free_miss_banks_q & ~cand.inelig_banks;
   assign cand.hit_banks       = hit_banks_q;
   assign cand.queued_banks    = queued_banks_q;
+  assign cand.queued_banks_next = queued_banks_next;
   assign cand.count           = count_q;
 
   assign alloc.free_index     = free_index_q;

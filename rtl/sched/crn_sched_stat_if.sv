@@ -73,6 +73,7 @@ interface crn_sched_stat_if;
   );
 
   modport maint(
+      input  write_mode,
       output urgent_late,
       output maint_rank_off,
       output maint_rank

@@ -14,7 +14,9 @@ module crn_sched_maint_sva
     input logic [          BANKS-1:0] maint_banks,
     input logic [      ROW_WIDTH-1:0] maint_row,
     input logic [      NUM_RANKS-1:0] rank_stop_q,
-    input logic [    TOTAL_BANKS-1:0] mode_queued_banks,
+    input logic [    TOTAL_BANKS-1:0] read_queued_next,
+    input logic [    TOTAL_BANKS-1:0] write_queued_next,
+    input logic                       write_mode,
     input logic [    DEFER_WIDTH-1:0] maint_defer,
     input logic [      NUM_RANKS-1:0] rank_en,
     input logic [      NUM_RANKS-1:0] unknown,
@@ -83,6 +85,19 @@ module crn_sched_maint_sva
       endcase
     end
   end
+
+  // Banks with a queued entry of the current mode in this cycle, from the
+  // queues' next summaries of the cycle before
+  logic [TOTAL_BANKS-1:0] read_queued_q;
+  logic [TOTAL_BANKS-1:0] write_queued_q;
+  logic [TOTAL_BANKS-1:0] mode_queued_banks;
+
+  always_ff @(posedge clk) begin
+    read_queued_q  <= read_queued_next;
+    write_queued_q <= write_queued_next;
+  end
+
+  assign mode_queued_banks = write_mode ? write_queued_q : read_queued_q;
 
   // Serving in the pick of cycle p, from the request shown in p - 1: urgent,
   // seen for MAINT_DEFER cycles, or no queued entry of the current mode on
@@ -261,7 +276,9 @@ bind crn_sched_maint crn_sched_maint_sva u_crn_sched_maint_sva (
     .maint_banks(maint_banks),
     .maint_row(maint_row),
     .rank_stop_q(rank_stop_q),
-    .mode_queued_banks(mode_queued_banks),
+    .read_queued_next(read_queued_next),
+    .write_queued_next(write_queued_next),
+    .write_mode(stat.write_mode),
     .maint_defer(cfg.policy.maint_defer),
     .rank_en(cfg.rank_en),
     .unknown(bank.unknown),
