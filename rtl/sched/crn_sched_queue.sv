@@ -182,7 +182,8 @@ module crn_sched_queue
   logic       [          DEPTH-1:0][          BANKS-1:0] bank_onehot;
 
   // Next state of every entry, shared by the entry flops and the bank
-  // summaries below
+  // summaries below, and the state it keeps when not allocated
+  row_state_e                                            state_kept    [DEPTH];
   row_state_e [          DEPTH-1:0]                      state_next;
   logic       [          DEPTH-1:0][       RQ_DEPTH-1:0] dep_read_next;
   logic       [          DEPTH-1:0][       WQ_DEPTH-1:0] dep_write_next;
@@ -194,7 +195,6 @@ module crn_sched_queue
     logic       act_here;
     logic       close_here;
     logic       auto_here;
-    row_state_e state_kept;
 
     assign flat[i] = flat_bank(entry_q[i].rank, entry_q[i].group, entry_q[i].bank);
     assign bank_onehot[i] = FIRST_BANK << bank_index(entry_q[i].group, entry_q[i].bank);
@@ -211,15 +211,15 @@ module crn_sched_queue
 
     always_comb begin
       if (act_here) begin
-        state_kept = (issue.row_row == entry_q[i].row) ? ROW_STATE_HIT : ROW_STATE_MISS;
+        state_kept[i] = (issue.row_row == entry_q[i].row) ? ROW_STATE_HIT : ROW_STATE_MISS;
       end else if (close_here || auto_here) begin
-        state_kept = ROW_STATE_CLOSED;
+        state_kept[i] = ROW_STATE_CLOSED;
       end else begin
-        state_kept = state_q[i];
+        state_kept[i] = state_q[i];
       end
     end
 
-    assign state_next[i]     = alloc_select[i] ? alloc.row_state : state_kept;
+    assign state_next[i]     = alloc_select[i] ? alloc.row_state : state_kept[i];
     assign dep_read_next[i]  = (alloc_select[i] ? alloc.dep_rd : dep_read_q[i]) & ~read_done;
     assign dep_write_next[i] = (alloc_select[i] ? alloc.dep_wr : dep_write_q[i]) & ~write_done;
 
@@ -346,23 +346,27 @@ module crn_sched_queue
   logic                       hit_new;
   logic                       miss_new;
   logic                       free_new;
-  logic     [TOTAL_BANKS-1:0] hit_banks_next;
-  logic     [TOTAL_BANKS-1:0] free_hit_banks_next;
-  logic     [TOTAL_BANKS-1:0] free_miss_banks_next;
+  logic     [TOTAL_BANKS-1:0] new_banks;
+  logic     [TOTAL_BANKS-1:0] hit_kept_next;
+  logic     [TOTAL_BANKS-1:0] free_hit_kept_next;
+  logic     [TOTAL_BANKS-1:0] free_miss_kept_next;
   logic     [TOTAL_BANKS-1:0] queued_banks_next;
-  logic     [TOTAL_BANKS-1:0] hit_banks_q;
-  logic     [TOTAL_BANKS-1:0] free_hit_banks_q;
-  logic     [TOTAL_BANKS-1:0] free_miss_banks_q;
+  logic     [TOTAL_BANKS-1:0] hit_kept_q;
+  logic     [TOTAL_BANKS-1:0] free_hit_kept_q;
+  logic     [TOTAL_BANKS-1:0] free_miss_kept_q;
   logic     [TOTAL_BANKS-1:0] queued_banks_q;
 
   // Entries that stay, at their registered banks. The allocated entry is
-  // free in this cycle, so it never counts twice.
+  // free in this cycle, so it never counts twice, and a kept entry takes its
+  // next state without the allocation mux, which keeps the request ports off
+  // these sums.
   assign kept = valid_q & ~leave;
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_next
-    assign hit_kept[i]  = kept[i] && (state_next[i] == ROW_STATE_HIT);
-    assign miss_kept[i] = kept[i] && (state_next[i] == ROW_STATE_MISS);
-    assign free_kept[i] = kept[i] && (dep_read_next[i] == '0) && (dep_write_next[i] == '0);
+    assign hit_kept[i]  = kept[i] && (state_kept[i] == ROW_STATE_HIT);
+    assign miss_kept[i] = kept[i] && (state_kept[i] == ROW_STATE_MISS);
+    assign free_kept[i] = kept[i] && ((dep_read_q[i] & ~read_done) == '0)
+        && ((dep_write_q[i] & ~write_done) == '0);
   end
 
   // The new entry is decoded apart, so the request ports see a short path
@@ -373,35 +377,56 @@ module crn_sched_queue
 
   for (genvar b = 0; b < TOTAL_BANKS; b++) begin : g_summary
     entries_t here;
-    logic     new_here;
 
     for (genvar i = 0; i < DEPTH; i++) begin : g_here
       assign here[i] = flat[i] == FLAT_BANK_WIDTH'(b);
     end
 
-    assign new_here = alloc_flat == FLAT_BANK_WIDTH'(b);
+    assign new_banks[b] = alloc.valid && (alloc_flat == FLAT_BANK_WIDTH'(b));
 
-    assign hit_banks_next[b] = ((here & hit_kept) != '0) || (new_here && hit_new);
-    assign free_hit_banks_next[b] = ((here & hit_kept & free_kept) != '0)
-        || (new_here && hit_new && free_new);
-    assign free_miss_banks_next[b] = ((here & miss_kept & free_kept) != '0)
-        || (new_here && miss_new && free_new);
-    assign queued_banks_next[b] = ((here & kept) != '0) || (new_here && alloc.valid);
+    assign hit_kept_next[b] = (here & hit_kept) != '0;
+    assign free_hit_kept_next[b] = (here & hit_kept & free_kept) != '0;
+    assign free_miss_kept_next[b] = (here & miss_kept & free_kept) != '0;
+    assign queued_banks_next[b] = ((here & kept) != '0) || new_banks[b];
   end
+
+  // The new entry's row state and dependencies come last from the request
+  // ports, so they are registered as flags beside its bank and are merged
+  // after the flops.
+  logic [TOTAL_BANKS-1:0] new_banks_q;
+  logic                   hit_new_q;
+  logic                   free_hit_new_q;
+  logic                   free_miss_new_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hit_banks_q       <= '0;
-      free_hit_banks_q  <= '0;
-      free_miss_banks_q <= '0;
-      queued_banks_q    <= '0;
+      hit_kept_q       <= '0;
+      free_hit_kept_q  <= '0;
+      free_miss_kept_q <= '0;
+      queued_banks_q   <= '0;
+      new_banks_q      <= '0;
+      hit_new_q        <= 1'b0;
+      free_hit_new_q   <= 1'b0;
+      free_miss_new_q  <= 1'b0;
     end else begin
-      hit_banks_q       <= hit_banks_next;
-      free_hit_banks_q  <= free_hit_banks_next;
-      free_miss_banks_q <= free_miss_banks_next;
-      queued_banks_q    <= queued_banks_next;
+      hit_kept_q       <= hit_kept_next;
+      free_hit_kept_q  <= free_hit_kept_next;
+      free_miss_kept_q <= free_miss_kept_next;
+      queued_banks_q   <= queued_banks_next;
+      new_banks_q      <= new_banks;
+      hit_new_q        <= hit_new;
+      free_hit_new_q   <= hit_new && free_new;
+      free_miss_new_q  <= miss_new && free_new;
     end
   end
+
+  logic [TOTAL_BANKS-1:0] hit_banks;
+  logic [TOTAL_BANKS-1:0] free_hit_banks;
+  logic [TOTAL_BANKS-1:0] free_miss_banks;
+
+  assign hit_banks       = hit_kept_q | (hit_new_q ? new_banks_q : '0);
+  assign free_hit_banks  = free_hit_kept_q | (free_hit_new_q ? new_banks_q : '0);
+  assign free_miss_banks = free_miss_kept_q | (free_miss_new_q ? new_banks_q : '0);
 
   // ---------------------------------------------------------------------------
   // Oldest choices
@@ -488,9 +513,9 @@ module crn_sched_queue
   assign cand.row_banks       = row_banks;
   assign cand.elig_any        = eligible != '0;
   assign cand.aged            = aged_entries != '0;
-  assign cand.elig_hit_banks  = free_hit_banks_q & ~cand.inelig_banks & ~cand.cap_banks;
-  assign cand.elig_miss_banks = free_miss_banks_q & ~cand.inelig_banks;
-  assign cand.hit_banks       = hit_banks_q;
+  assign cand.elig_hit_banks  = free_hit_banks & ~cand.inelig_banks & ~cand.cap_banks;
+  assign cand.elig_miss_banks = free_miss_banks & ~cand.inelig_banks;
+  assign cand.hit_banks       = hit_banks;
   assign cand.queued_banks    = queued_banks_q;
   assign cand.queued_banks_next = queued_banks_next;
   assign cand.count           = count_q;
