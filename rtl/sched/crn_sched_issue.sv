@@ -123,18 +123,14 @@ module crn_sched_issue
   // ---------------------------------------------------------------------------
   // Kept one-hot over all ranks, so that the late kill from the live blocked
   // mask is an AND-OR of register and input, not a 128-way mux that waits for
-  // its select. The pick gives a queued ACT's bank one-hot in row_banks.
+  // its select. The pick forms it from the queued source ahead of the
+  // row-slot mux, so the decode stays off the end of the pick, and act_q
+  // tells whether the row slot took that source.
   logic                   act_load;
   logic                   act_q;
-  logic [TOTAL_BANKS-1:0] act_select_next;
   logic [TOTAL_BANKS-1:0] act_select_q;
 
   assign act_load = slot.row_load && slot.row_queued && (slot.row_cmd == ROW_ACT);
-
-  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_act_select
-    assign act_select_next[r*BANKS+:BANKS] =
-        (act_load && (slot.row_rank == RANK_WIDTH'(r))) ? slot.row_banks : '0;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,7 +138,7 @@ module crn_sched_issue
       act_select_q <= '0;
     end else begin
       act_q        <= act_load;
-      act_select_q <= act_select_next;
+      act_select_q <= slot.act_select;
     end
   end
 
@@ -210,7 +206,7 @@ module crn_sched_issue
   logic row_issued;
   logic col_issued;
 
-  assign act_killed = (blocked & act_select_q) != '0;
+  assign act_killed = act_q && ((blocked & act_select_q) != '0);
   assign request_equal = maint_valid && (live_payload == row_payload_q);
   assign hs_done = rst_n && row_valid_q && row_hs_q && request_equal;
 

@@ -323,6 +323,12 @@ module crn_sched_pick
 
   assign queue_choice = first_take ? first : second;
 
+  // The late kill's copy of a queued ACT is taken before the row-slot mux
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_act_select
+    assign slot.act_select[r*BANKS+:BANKS] =
+        (queue_choice.act && (queue_choice.rank == RANK_WIDTH'(r))) ? queue_choice.banks : '0;
+  end
+
   // Page timeout, lowest flat bank first
   logic [    TOTAL_BANKS-1:0] timeout_ready;
   logic                       timeout_take;

@@ -19,6 +19,10 @@ interface crn_sched_slot_if;
   logic                       row_vrr;
   logic                       row_hs;
 
+  // Bank of the queued row source if it is an ACT, one-hot over all ranks,
+  // whether or not the row slot takes it
+  logic [TOTAL_BANKS-1:0]     act_select;
+
   // Column-slot pick
   logic                       col_load;
   col_cmd_e                   col_cmd;
@@ -57,6 +61,7 @@ interface crn_sched_slot_if;
       output row_index,
       output row_vrr,
       output row_hs,
+      output act_select,
       output col_load,
       output col_cmd,
       output col_rank,
@@ -93,6 +98,7 @@ interface crn_sched_slot_if;
       input  row_index,
       input  row_vrr,
       input  row_hs,
+      input  act_select,
       input  col_load,
       input  col_cmd,
       input  col_rank,
