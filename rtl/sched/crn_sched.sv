@@ -283,55 +283,19 @@ module crn_sched
   // ---------------------------------------------------------------------------
   // Idle status
   // ---------------------------------------------------------------------------
-  // A VRR stays in progress until a precharge closes its bank
-  localparam logic [BANKS-1:0] FIRST_BANK = 1;
-
-  logic                       maint_seen_q;
-  logic [    TOTAL_BANKS-1:0] vrr_open_q;
-  logic [    TOTAL_BANKS-1:0] vrr_opened;
-  logic [    TOTAL_BANKS-1:0] precharged;
-  logic [          BANKS-1:0] precharge_banks;
-  logic                       precharge_issued;
-  logic [FLAT_BANK_WIDTH-1:0] issue_flat;
-
-  assign issue_flat = flat_bank(issue_bus.row_rank, issue_bus.row_group, issue_bus.row_bank);
-  assign precharge_issued = issue_bus.row_valid
-      && ((issue_bus.row_cmd == ROW_PRE) || (issue_bus.row_cmd == ROW_PRESB)
-          || (issue_bus.row_cmd == ROW_PREAB));
-
-  always_comb begin
-    case (issue_bus.row_cmd)
-      ROW_PRE: precharge_banks = FIRST_BANK << bank_index(issue_bus.row_group, issue_bus.row_bank);
-      ROW_PRESB: precharge_banks = set_banks(issue_bus.row_bank[SET_WIDTH-1:0]);
-      default: precharge_banks = '1;
-    endcase
-  end
-
-  always_comb begin
-    vrr_opened = '0;
-    if (issue_bus.maint_hs && issue_bus.row_vrr) begin
-      vrr_opened[issue_flat] = 1'b1;
-    end
-  end
-
-  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_precharged
-    assign precharged[r*BANKS+:BANKS] =
-        (precharge_issued && (issue_bus.row_rank == RANK_WIDTH'(r))) ? precharge_banks : '0;
-  end
+  logic maint_seen_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       maint_seen_q <= 1'b0;
-      vrr_open_q   <= '0;
     end else begin
       maint_seen_q <= maint_valid;
-      vrr_open_q   <= (vrr_open_q & ~precharged) | vrr_opened;
     end
   end
 
   assign stat_bus.idle = (rq_cand.count == '0) && (wq_cand.count == '0)
       && !slot_bus.row_q_valid && !slot_bus.col_q_valid
-      && !maint_seen_q && (vrr_open_q == '0);
+      && !maint_seen_q && !stat_bus.vrr_open;
 
   assign stat_bus.rq_count = rq_cand.count;
   assign stat_bus.wq_count = wq_cand.count;

@@ -255,6 +255,9 @@ module crn_sched_maint
     end
   end
 
+  // A VRR is in progress until the cycle after its closing PRE
+  assign stat.vrr_open = (vrr_open_q & ~precharged) != '0;
+
   // ---------------------------------------------------------------------------
   // Holds
   // ---------------------------------------------------------------------------

@@ -18,6 +18,7 @@ interface crn_sched_stat_if;
   // Block state
   logic                      idle;
   logic [NUM_RANKS-1:0]      rank_closed;
+  logic                      vrr_open;
 
   // Dropped requests, [0] read, [1] write
   logic [1:0]                drop;
@@ -74,6 +75,7 @@ interface crn_sched_stat_if;
 
   modport maint(
       input  write_mode,
+      output vrr_open,
       output urgent_late,
       output maint_rank_off,
       output maint_rank
