@@ -473,8 +473,8 @@ Each figure names the make target and test that measured it.
 | system test list, both engine builds | every test passes | 12 passed, 0 failed | `make test-sys` |
 | scheduler mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 27 killed, 1 proved equivalent, 2 waived (m24, m27) | `make mutants-sched` |
 | Murphi models | no error, each under 5 minutes | both pass: ordering 3,583,547 states in 4 min 39 s, pipeline 823,408 states in 3 min 30 s | `make model` |
-| setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | +0.8 ps, 227,494 cells, 21,036 registers | `make synth-sched` |
-| setup slack at 480 MHz, ASAP7 slow corner, ideal clocks before repair | >= 0 | -284.3 ps (missed) | `make synth-sched` |
+| setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | +1.3 ps, 224,029 cells, 21,300 registers | `make synth-sched` |
+| setup slack at 480 MHz, ASAP7 slow corner, ideal clocks before repair | >= 0 | -317.0 ps (missed) | `make synth-sched` |
 
 Synthesis reports its estimate with layout wires after repair and the
 ideal-clock slack before repair. Three paths were fixed in the RTL on the way
@@ -484,7 +484,19 @@ chain of about 300 gates (-20,085 ps); they are now formed per bank from a
 decode of each entry. The late kill now reads a one-hot register of the
 queued ACT's bank, an AND-OR with the live mask, instead of a 128-way select.
 The adaptive-close decision is made per entry and travels with the column
-pick. The worst path left is the one of section 9.6.
+pick.
+
+Three more paths were taken apart without a change of behaviour. The
+maintenance unit compares its target banks with the next summaries of both
+queues a cycle ahead and keeps the targets flat over all ranks, so a rank
+select and a 32-bit test of the current mode's queued banks no longer stand
+between its registers and the held banks. Each queue registers the new
+entry's row state and dependencies apart from the summaries of the entries it
+keeps and merges them after the flops, which keeps the request ports' address
+compare off the summary registers. The late kill's
+bank register is loaded from the queued row source ahead of the row-slot mux
+and qualified by the ACT flag in the issue cycle. The worst path left is the
+one of section 9.6.
 
 The system test connects the engine and the scheduler by name, with the
 scheduler's DRAM model, front end and reference model and the engine's rank
@@ -514,13 +526,19 @@ RAA_MMT commit that lowers the ceiling under queued traffic (mmt_commit).
 Each line gives the issue and its reason.
 
 - 480 MHz is met in `make synth-sched` only in the estimate after repair, by
-  +0.8 ps, and missed with ideal clocks before repair by -284.3 ps. The
-  worst path runs from the maintenance unit's request copy through the held
-  banks, entry eligibility and the oldest-ready row choice into the row-slot
-  register (48 gates). Registering the maintenance hold is the next step.
-  The estimate moves by several picoseconds between runs of slightly
-  different RTL.
-- Layout has not been run. At 227,494 cells the block is far above the 40,000
+  +1.3 ps, and missed with ideal clocks before repair by -317.0 ps. The
+  worst path now runs from the MAINT_DEFER field through the maintenance
+  unit's defer compare, which uses the policy value of the current cycle so
+  that a lowered MAINT_DEFER acts in the cycle after its write, the served
+  banks, each entry's lookup of its bank in the 128-bit hold mask and the
+  oldest-ready row choice into the row-slot register (41 gates). The
+  estimate's worst path is the handshake compare from the maintenance
+  request port to `maint_ready`. Both figures move between runs of slightly
+  different RTL, the ideal-clock one by up to a few hundred picoseconds,
+  because it times large fan-out nets without buffers. Applying the one
+  serving bit per entry after a lookup of the registered target banks is the
+  next step.
+- Layout has not been run. At 224,029 cells the block is far above the 40,000
   cells of a whole run, and each queue (about 70,000 cells) and the bank table
   (about 51,000) exceed it alone. The smaller units (pick, hazard, registers,
   maintenance, issue) can be laid out one by one from one configuration and
