@@ -693,7 +693,9 @@ endtask
 // mode picks from the read queue first, and passes E over. In cycle t + 2
 // the row-slot register holds the read's ACT to rank 1, every bank of rank 0
 // is closed and no maintenance request is shown, so section 8 requires
-// rank_closed[0] high in cycle t + 2.
+// rank_closed[0] high in cycle t + 2. Each round starts with a lone read,
+// which puts the block in read mode, because a round's write drained alone
+// leaves it in write mode (section 6.7).
 task automatic t_rank_closed_passed_over();
   int accept_at;
   int stop_at;
@@ -703,6 +705,9 @@ task automatic t_rank_closed_passed_over();
   for (int k = 0; k < 6; k++) begin
     int group;
     group = k % BANK_GROUPS;
+    push(RD, 1, (group + 6) % BANK_GROUPS, 2, 40 + k, 3, 3);
+    wait_label(3, 400);
+    wait_idle(400);
     closed_edge();
     push(WR, 0, group, k % BANKS_PER_GROUP, 7 + k, 1, 1);
     push(RD, 1, (group + 3) % BANK_GROUPS, 0, 9 + k, 2, 2);
