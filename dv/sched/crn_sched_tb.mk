@@ -9,3 +9,10 @@
 # files read the header itself.
 Vcrn_sched_tb_crn_sched_tb_tests%.o: OPT_FAST = -O0
 Vcrn_sched_tb_crn_sched_tb_tests%.o: VK_PCH_I_FAST = -include Vcrn_sched_tb__pch.h
+
+# A coverage build is compiled without optimization. At -Os its counters made
+# the model's files take several times the processor time of the plain build,
+# more than the slower runs give back.
+ifeq ($(COVERAGE),1)
+OPT_FAST = -O0
+endif
