@@ -28,7 +28,8 @@ pnr-sched`` runs all of this, and ``syn/pnr/figures.py`` prints the figures.
 2. Runs
 =======
 
-The whole block is 227,494 cells in ``make synth-sched``, far above the
+The whole block is 227,494 cells in ``make synth-sched`` on that revision
+(223,913 on the current RTL), far above the
 40,000 cells that a run takes whole. A queue is above that size alone: at 16
 entries it already takes 38,062 cells, and its age matrix and same-bank pairs
 grow with the square of the depth. The five smaller units are laid out one by
@@ -193,6 +194,18 @@ block's constraints or in the reset gate of these outputs, and it has not
 been made. Synthesis does not time this path, because
 ``syn/sched_unit_synth.sdc`` and ``syn/sched_synth.sdc`` make ``rst_n`` a
 false path before placement.
+
+The constraint has since been corrected: ``syn/sched.sdc`` and
+``syn/sched_unit.sdc`` give ``rst_n`` the 10 % input delay of ``blocked``,
+because it leaves the reset synchronizer's flop. The sched_issue run was
+repeated once with that constraint, on the RTL in which the late kill's
+bank copy is loaded from the pick's queued source. It gave 777 cells after
+synthesis and 1,497 after layout (171.1 um2), WC setup +51.9 ps and hold
++36.7 ps, BC setup +184.2 ps and hold +9.8 ps, no unrouted net and no router
+DRC violation. Its equivalence check ended undecided (exit 2), with the 128
+registers of the late kill's bank copy left without a partner in the routed
+netlist, so the run still fails. The cause has not been found. The other six
+runs were not repeated.
 
 Both queue runs are above 40,000 cells after layout (45,711 and 45,676 with
 the port buffers and timing repair), and below it after synthesis (38,062 and

@@ -491,7 +491,15 @@ no cover point. The system test is not part of the measurement.
 The figures of sections 5.2 and 5.3 come from one run of ``make
 coverage-sched`` with three jobs, in which all 64 tests passed. The run took
 3,007 s of processor time (2,974 s user, 32 s system), of which the
-top-level testbench's coverage build is the largest part.
+top-level testbench's coverage build is the largest part. That run was made
+on the RTL before the register unit was split and before the timing changes
+of the maintenance unit, the queues and the issue stage, and with coverage
+builds at -Os. Coverage builds are now compiled without optimization. On the
+current RTL only the 48 top-level tests of the list were run with coverage,
+in 887 s of processor time. 47 passed, and rank_closed_passed_over, in its
+form before its setup was corrected, failed as a listed known issue and was
+left out of the merge. The other 47 gave 99.8 % of lines (895 of 897) and
+99.7 % of branches (337 of 338), every file above 90 %.
 
 5.2 Points and hits
 -------------------

@@ -104,7 +104,7 @@ The make targets are listed below.
 | `make coverage-report` | the coverage report alone, on the data of an earlier `make coverage` |
 | `make test-sim` | the test list in the team simulator |
 | `make test-long` | the two 64 ms tests in the team simulator (release check, outside CI) |
-| `make formal` | SymbiYosys proofs in `formal/` (see `formal/README.rst`), then their concurrent SVA in the simulator |
+| `make formal` | SymbiYosys proofs in `formal/` and `formal/sched/` (see `formal/README.rst`), then their concurrent SVA in the simulator |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/table.tsv` and the scheduler's 30 of `dv/sched/mutants/table.tsv`, each on a copy (see the README beside each table) |
 | `make synth` | synthesis of both builds and of the scheduler on ASAP7, slow corner, 480 MHz |
 | `make pnr` | layout of the base build and of the tracker units on ASAP7 at the WC and BC corners, the figure report and the equivalence proof of each routed netlist (outside CI) |
@@ -274,8 +274,14 @@ reasons, and ran the 64 ms tests.
 | release 1.0 | 2 | 107 min 36 s | 12,322 s | 267 passed, 0 failed |
 | engine revision before the scheduler | 6 | 34 min 30 s | 10,351 s | 267 passed, 0 failed |
 | engine revision before the scheduler | 2 | 75 min 19 s | 8,590 s | 267 passed, 0 failed |
-| this revision (the scheduler's build limit raised after it, section 9.6) | 6 | 33 min 26 s | 9,690 s | 370 passed, 0 failed |
-| this revision, the same commit | 2 | not measured to the end | | see section 9.6 |
+| scheduler's first landing | 6 | 33 min 26 s | 9,690 s | 370 passed, 0 failed |
+| scheduler's first landing, with other jobs on the other six cores | 2 | 105 min 7 s | 12,107 s | 370 passed, 0 failed |
+| this revision, beside the 2-core run below | 6 | 42 min 27 s | 12,164 s | 393 passed, 0 failed |
+| this revision, beside the 6-core run above for its first 43 minutes | 2 | 96 min 19 s | 11,354 s | 393 passed, 0 failed |
+
+The two runs of this revision ran at the same time on one 8-core machine,
+on cores 2 to 7 and on cores 0 and 1, so each slowed the other for the first
+43 minutes. The 2-core run is 3 min 41 s under the 100-minute limit.
 
 ## 8. Known issues
 
@@ -456,8 +462,11 @@ cover it beside the engine.
 | `make test-sched` | every test in `dv/sched/tests/list.txt`: the top-level testbench `dv/sched/tb/`, the queue-with-pick unit testbench and the register header test, in Verilator with assertions on, from random initial state |
 | `make test-sys` | the system test of the engine (both builds) with the scheduler, `dv/sys/tests/list.txt` |
 | `make mutants-sched` | the scheduler's 30 deliberate test bugs of `dv/sched/mutants/table.tsv`, each on a copy |
+| `make formal-sched` | the proofs of `formal/sched/` (queues with the hazard unit at DEPTH 4, bank table at full size) and their concurrent checkers in the simulator; part of `make formal` |
+| `make coverage-sched` | the scheduler's test list built with line, branch and cover-point coverage, and the report on `rtl/sched/` against 90 % and the cover points of `doc/sched/test_plan.rst` (outside CI, section 9.6) |
 | `make model` | the two Murphi models (outside CI) |
 | `make synth-sched` | synthesis of `crn_sched` on ASAP7, slow corner, 480 MHz (outside CI) |
+| `make pnr-sched` | layout of the scheduler's units one by one (`doc/sched/layout.rst`, outside CI) |
 
 ### 9.5 Measured results
 
@@ -475,12 +484,14 @@ Each figure names the make target and test that measured it.
 | first cycle of `rank_closed` after `rank_stop` | the cycle of section 8 of the specification | exact for an idle rank, an open bank (TRP after its PREab), a maintenance request and a queued entry passed over by the pick | `make test-sched`, rank_closed_stop, rank_closed_passed_over |
 | late kill, `blocked` high in the ACT's issue cycle alone | ACT dropped, then issued three cycles later | 4 of 4 ACTs dropped and issued three cycles later, each counted by the reference model | `make test-sched`, late_kill_seen |
 | late kill with the engine, forced refreshes at FORCE_LEVEL 1 under traffic, 60,000 cycles | at least one seen at the ports | 12 late kills, no empty row slot without a cause | `make test-sys`, late_kill (base build) |
-| scheduler test list | every test passes | 70 passed, 0 failed | `make test-sched` |
-| system test list, both engine builds | every test passes | 12 passed, 0 failed before late_kill was added; late_kill passed alone on the base build, the rest of the list was not run again | `make test-sys` |
+| scheduler test list | every test passes | 71 passed, 0 failed | `make test-sched` |
+| system test list, both engine builds | every test passes | 13 passed, 0 failed | `make test-sys` |
 | scheduler mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 27 killed, 1 proved equivalent, 2 waived (m24, m27) | `make mutants-sched` |
 | Murphi models | no error, each under 5 minutes | both pass: ordering 3,583,547 states in 4 min 39 s, pipeline 823,408 states in 3 min 30 s | `make model` |
-| setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | +1.3 ps, 224,029 cells, 21,300 registers | `make synth-sched` |
-| setup slack at 480 MHz, ASAP7 slow corner, ideal clocks before repair | >= 0 | -317.0 ps (missed) | `make synth-sched` |
+| line and branch coverage of `rtl/sched/` | 90 % each, every file | 99.8 % of lines (895 of 897), 99.7 % of branches (337 of 338), every file above 90 %, from 47 of the 48 top-level tests of the list (section 9.6) | `make coverage-sched` with `SCHED_COV_LIST` holding those tests (outside CI) |
+| proofs of the queues (DEPTH 4, with the hazard unit) and the bank table (full size) | every property proved | 21 queue and 10 bank-table properties proved by k-induction, and their concurrent forms pass 15 runs in the simulator (`formal/README.rst`, section 7) | `make formal-sched` |
+| setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | +5.0 ps, 223,913 cells, 21,300 registers | `make synth-sched` |
+| setup slack at 480 MHz, ASAP7 slow corner, ideal clocks before repair | >= 0 | -353.7 ps (missed) | `make synth-sched` |
 
 Synthesis reports its estimate with layout wires after repair and the
 ideal-clock slack before repair. Three paths were fixed in the RTL on the way
@@ -503,6 +514,33 @@ compare off the summary registers. The late kill's
 bank register is loaded from the queued row source ahead of the row-slot mux
 and qualified by the ACT flag in the issue cycle. The worst path left is the
 one of section 9.6.
+
+The units are laid out one by one with `make pnr-sched`, both queues at 16
+entries through their DEPTH parameter (`doc/sched/layout.rst`). The runs
+below were made on the RTL before the timing changes above and the split of
+the register unit, and the bank table and the top's own logic are not laid
+out. Slack is the worst over all paths.
+
+| Run | Cells | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| read queue, 16 entries | 45,711 | +9.8 ps | +89.9 ps | +422.9 ps | +40.7 ps | 0 | 0 | proved |
+| write queue, 16 entries | 45,676 | +40.1 ps | +71.2 ps | +441.0 ps | +34.0 ps | 0 | 0 | proved |
+| pick | 11,460 | +93.1 ps | +43.1 ps | +472.9 ps | +16.5 ps | 0 | 0 | proved |
+| hazard | 14,129 | +106.0 ps | +18.2 ps | +472.9 ps | +9.5 ps | 0 | 0 | proved |
+| registers | 3,729 | +107.6 ps | +54.9 ps | +697.8 ps | +17.5 ps | 0 | 0 | proved |
+| maintenance | 3,687 | +145.4 ps | +47.3 ps | +504.6 ps | +14.1 ps | 0 | 0 | proved |
+| issue | 2,146 | -77.1 ps (missed) | +37.9 ps | -37.3 ps (missed) | +11.2 ps | 0 | 0 | proved |
+
+The issue unit missed setup on the reset gate of `maint_ready` and
+`act_valid`, because `rst_n` had the 30 % input delay of every input against
+the 70 % output delay of these ports. `syn/sched.sdc` now gives `rst_n` the
+10 % of `blocked`, as it leaves the reset synchronizer's flop. With that
+constraint and this revision's RTL the issue unit's run gives 1,497 cells,
+WC setup +51.9 ps and hold +36.7 ps, BC setup +184.2 ps and hold +9.8 ps, no
+unrouted net and no router DRC violation, but its equivalence check ended
+undecided (exit 2): the 128 registers of the late kill's bank copy found no
+partner in the routed netlist. The run therefore fails, and the cause has
+not been found.
 
 The system test connects the engine and the scheduler by name, with the
 scheduler's DRAM model, front end and reference model and the engine's rank
@@ -533,24 +571,27 @@ forced refreshes whose drain kills an ACT in flight (late_kill).
 Each line gives the issue and its reason.
 
 - 480 MHz is met in `make synth-sched` only in the estimate after repair, by
-  +1.3 ps, and missed with ideal clocks before repair by -317.0 ps. The
-  worst path now runs from the MAINT_DEFER field through the maintenance
-  unit's defer compare, which uses the policy value of the current cycle so
-  that a lowered MAINT_DEFER acts in the cycle after its write, the served
-  banks, each entry's lookup of its bank in the 128-bit hold mask and the
-  oldest-ready row choice into the row-slot register (41 gates). The
-  estimate's worst path is the handshake compare from the maintenance
-  request port to `maint_ready`. Both figures move between runs of slightly
-  different RTL, the ideal-clock one by up to a few hundred picoseconds,
-  because it times large fan-out nets without buffers. Applying the one
-  serving bit per entry after a lookup of the registered target banks is the
-  next step.
-- Layout has not been run. At 224,029 cells the block is far above the 40,000
-  cells of a whole run, and each queue (about 70,000 cells) and the bank table
-  (about 51,000) exceed it alone. The smaller units (pick, hazard, registers,
-  maintenance, issue) can be laid out one by one from one configuration and
-  constraint file, as the engine's tracker units are. The queues need a
-  reduced depth and the bank table a reduced rank count for a layout run.
+  +5.0 ps, and missed with ideal clocks before repair by -353.7 ps. The
+  worst endpoints are now the allocation-class counters (HIT, MISS): a
+  request port's rank and bank select the bank's open row in the hazard
+  unit, the row compare gives the new entry's class, and the class selects
+  the counter's next value. Counting the classes from a registered copy
+  would shorten it, but shows them in the counters a cycle later than
+  section 13.5 of the specification gives, so it needs a change of the
+  specification. The path from MAINT_DEFER through the maintenance unit's
+  defer compare, the held banks, entry eligibility and the oldest-ready row
+  choice into the row-slot register is the next one. Both figures move
+  between runs of slightly different RTL, the ideal-clock one by up to a few
+  hundred picoseconds, because it times large fan-out nets without buffers.
+- Layout is run unit by unit (section 9.5) and not for the whole block. The
+  bank table and the top's own logic are not laid out, because the bank
+  table's size follows the package geometry and has no parameter. The queues
+  run at 16 entries, whose paths are shorter than those of 32. The budgets at
+  the unit ports (30 % of the period on each side) are not measured, and no
+  run times a path that crosses units. Six of the runs used the RTL before
+  this revision's timing changes and register split. The issue unit's run on
+  this revision meets timing but its equivalence check is undecided
+  (section 9.5).
 - Under a full write queue read mode gives way to WR_HIGH after one read
   (section 6.7 of the specification, the fix of the read starvation that the
   ordering model found), so in the random tests with a steady write stream the
@@ -570,19 +611,32 @@ Each line gives the issue and its reason.
   model's deadlock detection fires when the whole pipeline stops but not on
   a stall of one bank, and it has no bounded-wait check. The ordering model
   takes about 4 min 40 s of its 5 min 30 s limit on a loaded machine.
-- The scheduler has no coverage run, no proofs and no layout yet.
-- CI was not measured to the end on two cores, and it may not meet the
-  100-minute limit there. A run of this revision under `taskset -c 0,1` was
-  stopped after 41 minutes, still in the engine's coverage lane. In the other
-  lane `make test-sched` had taken 28 minutes (1,667 s, its three builds 189 s,
-  481 s and the register header testbench's, which passed the runner's 900 s
-  wall-clock build limit beside the coverage builds and failed the item; 253 s
-  on six cores), and the system test's base build 762 s. The scheduler's and
-  system test's builds now have the coverage builds' limit of 3,600 s. With
-  the proofs and both mutant tables still to run, the whole run would come
-  close to or over 100 minutes. A full 2-core measurement, and cheaper builds
-  of the scheduler's testbenches, are the next steps.
-- The system test runs one seed per test. It shows a lowered ceiling blocking
-  banks with queued work, and the issue unit's assertions check every late
-  kill, but it does not require a kill to happen; the scheduler's own
-  `rand_maint` does.
+- Scheduler coverage is not part of CI. `make coverage-sched` runs the whole
+  list with coverage and reports it, but with it in place of `make
+  test-sched` a CI run would take about 4 minutes more of two cores by the
+  figures below, which the margin of the next item does not hold. Built without
+  optimization, the top-level testbench's coverage build and its 48 runs
+  took 887 s of processor time, against about 470 s for its plain build and
+  runs. On this revision's RTL only those 48 tests were run with coverage
+  (section 9.5), and one of them, rank_closed_passed_over, ran in its form
+  before its setup was corrected, failed and is not in the figures. The whole list was run with coverage once, on the RTL
+  before the timing changes, with the same figures (`doc/sched/test_plan.rst`,
+  section 5). The one branch not reached is the target decode of the
+  maintenance codes 5 to 7, which section 7.1 of the specification says the
+  engine never presents.
+- The proofs (`formal/README.rst`, section 7) cover the queues at DEPTH 4 and
+  the bank rules tRCD, tRP, tRAS, tRTP, tWR, tRC and tFAW of one bank at a
+  time. Progress within the bound of section 11.2 of the specification is
+  not proven, a queue proof at DEPTH 8 did not finish in 5 minutes, and the
+  row state, the pick's masks, tRRD, tREFSBRD, the column rules and the rank
+  switch have no proof. A tRC limit one cycle short is caught only by the
+  proof, because at the reset values tRC equals tRAS + tRP and no test gives
+  tRC the last word.
+- CI on two cores is under its 100-minute limit by a thin margin: 96 min 19 s
+  in one run of this revision (section 7), with the machine's other cores
+  busy for part of it. Run-to-run scatter has not been measured. The largest
+  parts of the scheduler's share are the system test's two builds and its
+  1 ms runs, the scheduler mutants and the top-level testbench's build. The
+  bank-table property checker is bound in every bank table, the system
+  test's included.
+- The system test runs one seed per test.
