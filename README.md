@@ -614,7 +614,7 @@ Each line gives the issue and its reason.
 - Scheduler coverage is not part of CI. `make coverage-sched` runs the whole
   list with coverage and reports it, but with it in place of `make
   test-sched` a CI run would take about 4 minutes more of two cores by the
-  figures below, which the margin of the next item does not hold. Built without
+  figures that follow, which the margin of the CI item below does not hold. Built without
   optimization, the top-level testbench's coverage build and its 48 runs
   took 887 s of processor time, against about 470 s for its plain build and
   runs. On this revision's RTL only those 48 tests were run with coverage
