@@ -129,10 +129,12 @@ module crn_sched_bank_table_formal
   // DRAM model of the tracked bank
   // ---------------------------------------------------------------------------
   // Distances in cycle c count the commands up to c - 1: an age of n means
-  // the last such command went in c - n. Ages saturate above every rule.
-  // The bank is open from its ACT, closed by a PRE, PREsb or PREab while
-  // open, or by the auto-precharge point P of section 5.5: the first cycle
-  // after an RDA or WRA in which tRAS, tRTP and tWR allow a PRE.
+  // the last such command went in c - n. Ages saturate above every rule and
+  // every sum of two. The bank is open from its ACT and closed by a PRE,
+  // PREsb or PREab, or by an RDA or WRA. The precharge age restarts at every
+  // precharge that covers the bank, open or not. After an RDA or WRA the
+  // ages of the bank's ACT, RD and WR give the auto-precharge point of
+  // section 5.5 with the timing values of the cycle.
   function automatic age_t older(input age_t age);
     return (age == '1) ? age : age + 1'b1;
   endfunction
@@ -146,22 +148,18 @@ module crn_sched_bank_table_formal
 
   logic unknown_q;
   logic open_q;
-  logic closing_q;
+  logic auto_q;
   age_t act_age_q;
   age_t read_age_q;
   age_t write_age_q;
   age_t precharge_age_q;
   age_t faw_age_q[4];
-  logic point;
-
-  assign point = closing_q && (act_age_q >= AGE_WIDTH'(timing.tras))
-      && (read_age_q >= AGE_WIDTH'(timing.trtp)) && (write_age_q >= AGE_WIDTH'(timing.twr));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       unknown_q       <= 1'b1;
       open_q          <= 1'b1;
-      closing_q       <= 1'b0;
+      auto_q          <= 1'b0;
       act_age_q       <= '1;
       read_age_q      <= '1;
       write_age_q     <= '1;
@@ -171,19 +169,15 @@ module crn_sched_bank_table_formal
       if (preab_rank) unknown_q <= 1'b0;
       if (act_here) begin
         open_q <= 1'b1;
-      end else if ((precharge_here && open_q) || auto_here) begin
-        open_q <= 1'b0;
+        auto_q <= 1'b0;
+      end else begin
+        if (precharge_here || auto_here) open_q <= 1'b0;
+        if (auto_here) auto_q <= 1'b1;
       end
-      if (auto_here) begin
-        closing_q <= 1'b1;
-      end else if (point) begin
-        closing_q <= 1'b0;
-      end
-      act_age_q   <= act_here ? AGE_WIDTH'(1) : older(act_age_q);
-      read_age_q  <= read_here ? AGE_WIDTH'(1) : older(read_age_q);
-      write_age_q <= write_here ? AGE_WIDTH'(1) : older(write_age_q);
-      precharge_age_q <= (point || (precharge_here && open_q)) ? AGE_WIDTH'(1)
-                       : older(precharge_age_q);
+      act_age_q       <= act_here ? AGE_WIDTH'(1) : older(act_age_q);
+      read_age_q      <= read_here ? AGE_WIDTH'(1) : older(read_age_q);
+      write_age_q     <= write_here ? AGE_WIDTH'(1) : older(write_age_q);
+      precharge_age_q <= precharge_here ? AGE_WIDTH'(1) : older(precharge_age_q);
       // Ages of the last four ACTs of the rank, newest first
       if (rank_act) begin
         faw_age_q[0] <= AGE_WIDTH'(1);
@@ -197,13 +191,14 @@ module crn_sched_bank_table_formal
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // Timing registers are written only while both queues are empty and EN is
-  // 0 (section 5.6); the proof holds one legal set from reset. The command
-  // stream keeps the bank state rules of section 5.4 on the tracked bank,
-  // which the timing rules presume: an ACT only to a closed bank of a known
-  // rank, a column command or PRE only to an open bank, no PREsb or PREab
-  // while its auto-precharge is pending, a refresh only to a closed bank.
-  // Every other command and bank is free.
+  // The timing values are free in every cycle within their range, so every
+  // rule is proven with the values of the cycle before the readiness bit
+  // (section 5.6), including a change after an RDA or WRA. The command
+  // stream keeps the tracked bank's state rules that the timing rules
+  // presume: an ACT only to a closed bank of a known rank, a column command
+  // only to an open bank, a refresh only to a closed bank. A PRE, PREsb or
+  // PREab may cover the bank in any state. Every other command and bank is
+  // free.
   logic    init_q = 1'b1;
   timing_t timing_q;
 
@@ -214,7 +209,7 @@ module crn_sched_bank_table_formal
 
   logic closed;
 
-  assign closed = !open_q && !closing_q;
+  assign closed = !open_q;
 
   for (genvar f = 0; f < $bits(timing_t) / TIMING_WIDTH; f++) begin : g_timing
     always_comb begin
@@ -225,13 +220,9 @@ module crn_sched_bank_table_formal
   always_comb begin
     if (init_q) begin
       m_reset_first : assume (!rst_n);
-    end else begin
-      m_timing_held : assume (timing == timing_q);
     end
     m_act_closed : assume (!act_here || (closed && !unknown_q));
     m_column_open : assume (!column_here || (open_q && !unknown_q));
-    m_pre_open : assume (!(precharge_here && (row_cmd == ROW_PRE)) || open_q);
-    m_precharge_settled : assume (!precharge_here || !closing_q);
     m_refresh_closed : assume (!refresh_here || closed);
   end
 
@@ -240,11 +231,18 @@ module crn_sched_bank_table_formal
   // ---------------------------------------------------------------------------
   // A readiness bit in cycle p means the command is legal in p + 1, counting
   // every command issued up to p - 1 (section 6.2). With an age of n in p the
-  // distance in p + 1 is n + 1.
+  // distance in p + 1 is n + 1. The rules take the timing values of p - 1.
   logic act_ready;
   logic pre_ready;
   logic col_ready;
   logic check;
+  logic [DISTANCE_WIDTH-1:0] tras_trp;
+  logic [DISTANCE_WIDTH-1:0] trtp_trp;
+  logic [DISTANCE_WIDTH-1:0] twr_trp;
+
+  assign tras_trp = DISTANCE_WIDTH'(timing_q.tras) + DISTANCE_WIDTH'(timing_q.trp);
+  assign trtp_trp = DISTANCE_WIDTH'(timing_q.trtp) + DISTANCE_WIDTH'(timing_q.trp);
+  assign twr_trp = DISTANCE_WIDTH'(timing_q.twr) + DISTANCE_WIDTH'(timing_q.trp);
 
   assign act_ready = bank_bus.act_ready[BANK];
   assign pre_ready = bank_bus.pre_ready[BANK];
@@ -257,32 +255,38 @@ module crn_sched_bank_table_formal
       // Bank state: ACT to a closed bank, PRE and column commands to an open
       // one, nothing to a rank whose state is unknown
       a_act_closed : assert (!act_ready || (closed && !unknown_q));
-      a_pre_open : assert (!pre_ready || (open_q && !closing_q && !unknown_q));
+      a_pre_open : assert (!pre_ready || (open_q && !unknown_q));
       a_col_open : assert (!col_ready || (open_q && !unknown_q));
 
       // tRCD: ACT to column command
-      a_trcd : assert (!col_ready || (distance(act_age_q) >= DISTANCE_WIDTH'(timing.trcd)));
+      a_trcd : assert (!col_ready || (distance(act_age_q) >= DISTANCE_WIDTH'(timing_q.trcd)));
 
-      // tRP: PRE or auto-precharge point to ACT
-      a_trp : assert (!act_ready || (distance(precharge_age_q) >= DISTANCE_WIDTH'(timing.trp)));
+      // tRP: from the last PRE, PREsb or PREab covering the bank, open or
+      // not, and after an RDA or WRA from P = max(A + TRAS, R + TRTP,
+      // W + TWR) with the same timing values
+      a_trp : assert (!act_ready || (distance(precharge_age_q) >= DISTANCE_WIDTH'(timing_q.trp)));
+      a_trp_point :
+      assert (!act_ready || !auto_q
+              || ((distance(act_age_q) >= tras_trp) && (distance(read_age_q) >= trtp_trp)
+                  && (distance(write_age_q) >= twr_trp)));
 
       // tRAS: ACT to PRE
-      a_tras : assert (!pre_ready || (distance(act_age_q) >= DISTANCE_WIDTH'(timing.tras)));
+      a_tras : assert (!pre_ready || (distance(act_age_q) >= DISTANCE_WIDTH'(timing_q.tras)));
 
       // tRTP and tWR: RD and WR to PRE
-      a_trtp : assert (!pre_ready || (distance(read_age_q) >= DISTANCE_WIDTH'(timing.trtp)));
-      a_twr : assert (!pre_ready || (distance(write_age_q) >= DISTANCE_WIDTH'(timing.twr)));
+      a_trtp : assert (!pre_ready || (distance(read_age_q) >= DISTANCE_WIDTH'(timing_q.trtp)));
+      a_twr : assert (!pre_ready || (distance(write_age_q) >= DISTANCE_WIDTH'(timing_q.twr)));
 
       // tRC: ACT to ACT of the bank
-      a_trc : assert (!act_ready || (distance(act_age_q) >= DISTANCE_WIDTH'(timing.trc)));
+      a_trc : assert (!act_ready || (distance(act_age_q) >= DISTANCE_WIDTH'(timing_q.trc)));
 
       // tFAW: the fourth-last ACT of the rank at least TFAW cycles back
-      a_tfaw : assert (!act_ready || (distance(faw_age_q[3]) >= DISTANCE_WIDTH'(timing.tfaw)));
+      a_tfaw : assert (!act_ready || (distance(faw_age_q[3]) >= DISTANCE_WIDTH'(timing_q.tfaw)));
     end
   end
 
-  // Induction helpers: the unit's own registers against the model, its ages
-  // saturating at 63 and its precharge age 0 in the cycle of P
+  // Induction helpers: the unit's own registers against the model, its
+  // bank ages as wide as the model's and its other ages saturating at 63
   function automatic logic [TIMING_WIDTH-1:0] unit_age(input age_t age);
     return (age > AGE_WIDTH'(6'h3f)) ? 6'h3f : age[TIMING_WIDTH-1:0];
   endfunction
@@ -295,13 +299,12 @@ module crn_sched_bank_table_formal
     if (check) begin
       l_unknown : assert (u_table.unknown_q[RANK] == unknown_q);
       l_open : assert (u_table.open_q[BANK] == open_q);
-      l_open_or_closing : assert (!(open_q && closing_q));
-      l_closing : assert (u_table.g_bank[BANK].closing_q == (closing_q && !point));
-      l_act_age : assert (u_table.g_bank[BANK].act_age_q == unit_age(act_age_q));
-      l_read_age : assert (u_table.g_bank[BANK].read_age_q == unit_age(read_age_q));
-      l_write_age : assert (u_table.g_bank[BANK].write_age_q == unit_age(write_age_q));
-      l_precharge_age :
-      assert (u_table.g_bank[BANK].precharge_age_q == (point ? '0 : unit_age(precharge_age_q)));
+      l_open_or_auto : assert (!(open_q && auto_q));
+      l_auto : assert (u_table.g_bank[BANK].auto_q == auto_q);
+      l_act_age : assert (u_table.g_bank[BANK].act_age_q == act_age_q);
+      l_read_age : assert (u_table.g_bank[BANK].read_age_q == read_age_q);
+      l_write_age : assert (u_table.g_bank[BANK].write_age_q == write_age_q);
+      l_precharge_age : assert (u_table.g_bank[BANK].precharge_age_q == unit_age(precharge_age_q));
     end
   end
 
@@ -314,14 +317,21 @@ module crn_sched_bank_table_formal
     end
   end
 
-  // Bank last closed by its auto-precharge point
-  logic point_closed_q;
+  // Timing values changed after the bank's RDA or WRA, and a precharge
+  // covering the bank while it was closed
+  logic point_moved_q;
+  logic closed_precharge_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || act_here || precharge_here) begin
-      point_closed_q <= 1'b0;
-    end else if (point) begin
-      point_closed_q <= 1'b1;
+    if (!rst_n || act_here) begin
+      point_moved_q <= 1'b0;
+    end else if (auto_q && (timing != timing_q)) begin
+      point_moved_q <= 1'b1;
+    end
+    if (!rst_n || act_here || (precharge_here && open_q)) begin
+      closed_precharge_q <= 1'b0;
+    end else if (precharge_here) begin
+      closed_precharge_q <= 1'b1;
     end
   end
 
@@ -330,16 +340,18 @@ module crn_sched_bank_table_formal
   // ---------------------------------------------------------------------------
   always_comb begin
     if (check) begin
-      c_act_at_trc : cover (act_ready && (distance(act_age_q) == DISTANCE_WIDTH'(timing.trc))
-                            && (timing.trc > timing.trp) && (timing.trc > 6'd4));
-      c_act_after_point : cover (act_ready && point_closed_q && (timing.trp > 6'd2)
-                                 && (distance(precharge_age_q) == DISTANCE_WIDTH'(timing.trp)));
-      c_act_at_tfaw : cover (act_ready && (distance(faw_age_q[3]) == DISTANCE_WIDTH'(timing.tfaw))
-                             && (timing.tfaw > 6'd6));
-      c_col_at_trcd : cover (col_ready && (distance(act_age_q) == DISTANCE_WIDTH'(timing.trcd))
-                             && (timing.trcd > 6'd2));
-      c_pre_at_tras : cover (pre_ready && (distance(act_age_q) == DISTANCE_WIDTH'(timing.tras))
-                             && (timing.tras > 6'd3));
+      c_act_at_trc : cover (act_ready && (distance(act_age_q) == DISTANCE_WIDTH'(timing_q.trc))
+                            && (timing_q.trc > timing_q.trp) && (timing_q.trc > 6'd4));
+      c_act_after_point : cover (act_ready && auto_q && point_moved_q && (timing_q.trp > 6'd2)
+                                 && (distance(read_age_q) == trtp_trp));
+      c_act_after_closed_pre : cover (act_ready && closed_precharge_q && (timing_q.trp > 6'd2)
+                                      && (distance(precharge_age_q) == DISTANCE_WIDTH'(timing_q.trp)));
+      c_act_at_tfaw : cover (act_ready && (distance(faw_age_q[3]) == DISTANCE_WIDTH'(timing_q.tfaw))
+                             && (timing_q.tfaw > 6'd6));
+      c_col_at_trcd : cover (col_ready && (distance(act_age_q) == DISTANCE_WIDTH'(timing_q.trcd))
+                             && (timing_q.trcd > 6'd2));
+      c_pre_at_tras : cover (pre_ready && (distance(act_age_q) == DISTANCE_WIDTH'(timing_q.tras))
+                             && (timing_q.tras > 6'd3));
     end
   end
 

@@ -38,20 +38,22 @@ module crn_sched_bank_table_props_sva
   // ---------------------------------------------------------------------------
   // Cycle stamps of the last commands of each bank, the last four ACTs of
   // each rank, and the bank state: open from its ACT, closed by a PRE,
-  // PREsb or PREab while open, or at the auto-precharge point P of section
-  // 5.5. A rule is held with the timing values of the cycle before the
-  // readiness bit, the values its pick used (section 5.6).
+  // PREsb, PREab, RDA or WRA. The precharge stamp is that of the last
+  // precharge covering the bank, open or not. After an RDA or WRA the
+  // auto-precharge point P of section 5.5 follows from the stamps of the
+  // bank's ACT, RD and WR. A rule, P included, is held with the timing
+  // values of the cycle before the readiness bit, the values its pick used
+  // (section 5.6).
   int      cycle;
   timing_t timing_q;
   logic    unknown  [NUM_RANKS];
   logic    open     [TOTAL_BANKS];
-  logic    closing  [TOTAL_BANKS];
+  logic    auto_pre [TOTAL_BANKS];
   int      act_at   [TOTAL_BANKS];
   int      read_at  [TOTAL_BANKS];
   int      write_at [TOTAL_BANKS];
   int      close_at [TOTAL_BANKS];
   int      faw_at   [NUM_RANKS][4];
-  logic    point    [TOTAL_BANKS];
 
   logic [FLAT_BANK_WIDTH-1:0] row_flat;
   logic [FLAT_BANK_WIDTH-1:0] col_flat;
@@ -69,14 +71,6 @@ module crn_sched_bank_table_props_sva
     endcase
   end
 
-  always_comb begin
-    for (int b = 0; b < TOTAL_BANKS; b++) begin
-      point[b] = closing[b] && (cycle - act_at[b] >= int'(timing_q.tras))
-          && (cycle - read_at[b] >= int'(timing_q.trtp))
-          && (cycle - write_at[b] >= int'(timing_q.twr));
-    end
-  end
-
   always_ff @(posedge clk) begin
     timing_q <= timing;
     if (!rst_n) begin
@@ -87,7 +81,7 @@ module crn_sched_bank_table_props_sva
       end
       for (int b = 0; b < TOTAL_BANKS; b++) begin
         open[b]     <= 1'b1;
-        closing[b]  <= 1'b0;
+        auto_pre[b] <= 1'b0;
         act_at[b]   <= NEVER;
         read_at[b]  <= NEVER;
         write_at[b] <= NEVER;
@@ -102,22 +96,18 @@ module crn_sched_bank_table_props_sva
       end
       for (int b = 0; b < TOTAL_BANKS; b++) begin
         automatic logic act = row_valid && (row_cmd == ROW_ACT) && (row_flat == b);
-        automatic logic pre = row_valid && (row_rank == b / BANKS) && precharge_banks[b%BANKS]
-            && open[b];
+        automatic logic pre = row_valid && (row_rank == b / BANKS) && precharge_banks[b%BANKS];
         automatic logic column = col_valid && (col_flat == b);
-        automatic logic auto_pre = column && col_cmd[0];
+        automatic logic auto_here = column && col_cmd[0];
         if (act) begin
-          open[b]   <= 1'b1;
-          act_at[b] <= cycle;
-        end else if (pre || auto_pre) begin
-          open[b] <= 1'b0;
+          open[b]     <= 1'b1;
+          auto_pre[b] <= 1'b0;
+          act_at[b]   <= cycle;
+        end else begin
+          if (pre || auto_here) open[b] <= 1'b0;
+          if (auto_here) auto_pre[b] <= 1'b1;
         end
-        if (auto_pre) begin
-          closing[b] <= 1'b1;
-        end else if (point[b]) begin
-          closing[b] <= 1'b0;
-        end
-        if (pre || point[b]) close_at[b] <= cycle;
+        if (pre) close_at[b] <= cycle;
         if (column && !col_cmd[1]) read_at[b] <= cycle;
         if (column && col_cmd[1]) write_at[b] <= cycle;
       end
@@ -134,6 +124,7 @@ module crn_sched_bank_table_props_sva
   logic [TOTAL_BANKS-1:0] bad_col_state;
   logic [TOTAL_BANKS-1:0] bad_trcd;
   logic [TOTAL_BANKS-1:0] bad_trp;
+  logic [TOTAL_BANKS-1:0] bad_trp_point;
   logic [TOTAL_BANKS-1:0] bad_tras;
   logic [TOTAL_BANKS-1:0] bad_trtp;
   logic [TOTAL_BANKS-1:0] bad_twr;
@@ -146,11 +137,15 @@ module crn_sched_bank_table_props_sva
       automatic logic col = rd_ready[b] || wr_ready[b] || rd_ready_no_switch[b]
           || wr_ready_no_switch[b];
       automatic logic known = !unknown[b/BANKS];
-      bad_act_state[b] = act_ready[b] && !(known && !open[b] && !closing[b]);
-      bad_pre_state[b] = pre_ready[b] && !(known && open[b] && !closing[b]);
+      bad_act_state[b] = act_ready[b] && !(known && !open[b]);
+      bad_pre_state[b] = pre_ready[b] && !(known && open[b]);
       bad_col_state[b] = col && !(known && open[b]);
       bad_trcd[b]      = col && (next - act_at[b] < int'(timing_q.trcd));
       bad_trp[b]       = act_ready[b] && (next - close_at[b] < int'(timing_q.trp));
+      bad_trp_point[b] = act_ready[b] && auto_pre[b]
+          && ((next - act_at[b] < int'(timing_q.tras) + int'(timing_q.trp))
+              || (next - read_at[b] < int'(timing_q.trtp) + int'(timing_q.trp))
+              || (next - write_at[b] < int'(timing_q.twr) + int'(timing_q.trp)));
       bad_tras[b]      = pre_ready[b] && (next - act_at[b] < int'(timing_q.tras));
       bad_trtp[b]      = pre_ready[b] && (next - read_at[b] < int'(timing_q.trtp));
       bad_twr[b]       = pre_ready[b] && (next - write_at[b] < int'(timing_q.twr));
@@ -164,6 +159,7 @@ module crn_sched_bank_table_props_sva
   p_col_open : assert property (bad_col_state == '0);
   p_trcd : assert property (bad_trcd == '0);
   p_trp : assert property (bad_trp == '0);
+  p_trp_point : assert property (bad_trp_point == '0);
   p_tras : assert property (bad_tras == '0);
   p_trtp : assert property (bad_trtp == '0);
   p_twr : assert property (bad_twr == '0);

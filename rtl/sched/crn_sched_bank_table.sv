@@ -19,6 +19,7 @@ module crn_sched_bank_table
   localparam logic [START_WAIT_WIDTH-1:0] START_LOAD = START_WAIT_WIDTH'(START_WAIT - 1);
 
   typedef logic [TIMING_WIDTH-1:0] age_t;
+  typedef logic [TIMING_WIDTH:0] bank_age_t;
   typedef logic [PAGE_TIMEOUT_WIDTH-1:0] page_age_t;
 
   // ---------------------------------------------------------------------------
@@ -39,19 +40,29 @@ module crn_sched_bank_table
     return (cycles == '0) ? '0 : cycles - 1'b1;
   endfunction
 
+  // A bank closed by auto-precharge is held to the sum of two rules, up to
+  // 126 cycles, so its ACT, RD and WR ages carry one more bit
+  function automatic bank_age_t bank_age_up(input bank_age_t age);
+    return (age == '1) ? age : age + 1'b1;
+  endfunction
+
+  function automatic bank_age_t bank_limit(input age_t cycles);
+    return bank_age_t'(limit(cycles));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Limits
   // ---------------------------------------------------------------------------
-  age_t trcd_limit;
+  bank_age_t trcd_limit;
   age_t trp_limit;
-  age_t tras_limit;
-  age_t trc_limit;
+  bank_age_t tras_limit;
+  bank_age_t trc_limit;
   age_t trrd_s_limit;
   age_t trrd_l_limit;
   age_t tfaw_limit;
   age_t trefsbrd_limit;
-  age_t trtp_limit;
-  age_t twr_limit;
+  bank_age_t trtp_limit;
+  bank_age_t twr_limit;
   age_t tccd_s_limit;
   age_t tccd_l_limit;
   age_t tccd_l_wr_limit;
@@ -60,16 +71,16 @@ module crn_sched_bank_table
   age_t trtw_limit;
   age_t trtrs_limit;
 
-  assign trcd_limit      = limit(cfg.timing.trcd);
+  assign trcd_limit      = bank_limit(cfg.timing.trcd);
   assign trp_limit       = limit(cfg.timing.trp);
-  assign tras_limit      = limit(cfg.timing.tras);
-  assign trc_limit       = limit(cfg.timing.trc);
+  assign tras_limit      = bank_limit(cfg.timing.tras);
+  assign trc_limit       = bank_limit(cfg.timing.trc);
   assign trrd_s_limit    = limit(cfg.timing.trrd_s);
   assign trrd_l_limit    = limit(cfg.timing.trrd_l);
   assign tfaw_limit      = limit(cfg.timing.tfaw);
   assign trefsbrd_limit  = limit(cfg.timing.trefsbrd);
-  assign trtp_limit      = limit(cfg.timing.trtp);
-  assign twr_limit       = limit(cfg.timing.twr);
+  assign trtp_limit      = bank_limit(cfg.timing.trtp);
+  assign twr_limit       = bank_limit(cfg.timing.twr);
   assign tccd_s_limit    = limit(cfg.timing.tccd_s);
   assign tccd_l_limit    = limit(cfg.timing.tccd_l);
   assign tccd_l_wr_limit = limit(cfg.timing.tccd_l_wr);
@@ -77,6 +88,15 @@ module crn_sched_bank_table
   assign twtr_l_limit    = limit(cfg.timing.twtr_l);
   assign trtw_limit      = limit(cfg.timing.trtw);
   assign trtrs_limit     = limit(cfg.timing.trtrs);
+
+  // tRP after an auto-precharge point, one limit per term of the point
+  bank_age_t tras_trp_limit;
+  bank_age_t trtp_trp_limit;
+  bank_age_t twr_trp_limit;
+
+  assign tras_trp_limit = bank_age_t'(cfg.timing.tras) + bank_limit(cfg.timing.trp);
+  assign trtp_trp_limit = bank_age_t'(cfg.timing.trtp) + bank_limit(cfg.timing.trp);
+  assign twr_trp_limit  = bank_age_t'(cfg.timing.twr) + bank_limit(cfg.timing.trp);
 
   // ---------------------------------------------------------------------------
   // Broadcast decode
@@ -343,18 +363,18 @@ module crn_sched_bank_table
     localparam int RANK = b / BANKS;
     localparam int GROUP = b / BANKS_PER_GROUP;
 
-    logic closing_q;
-    age_t act_age_q;
-    age_t act_age_next;
+    logic auto_q;
+    logic auto_next;
+    bank_age_t act_age_q;
+    bank_age_t act_age_next;
     age_t precharge_age_q;
     age_t precharge_age_next;
-    age_t read_age_q;
-    age_t read_age_next;
-    age_t write_age_q;
-    age_t write_age_next;
+    bank_age_t read_age_q;
+    bank_age_t read_age_next;
+    bank_age_t write_age_q;
+    bank_age_t write_age_next;
     page_age_t page_age_q;
     page_age_t page_age_next;
-    logic precharge_hit;
     logic auto_precharge;
     logic precharge_point;
     logic column;
@@ -362,35 +382,29 @@ module crn_sched_bank_table
     assign column = col_target[b];
     assign auto_precharge = column && issue.col_auto_pre;
 
-    // A PRE, PREsb or PREab leaves a closed or closing bank as it is
-    assign precharge_hit = precharge_target[b] && open_q[b];
-
-    // Auto-precharge point P: found in P - 1, when every PRE rule of the
-    // bank allows a PRE in P, so the bank closes as if a PRE went out in P.
-    // The write recovery of an earlier WR counts for an RDA as well, because
-    // the DRAM holds its internal precharge for it.
-    assign precharge_point = closing_q
+    // Auto-precharge point P: reached in P - 1, when every PRE rule of the
+    // bank allows a PRE in P. It is taken afresh every cycle with the limits
+    // of the cycle, so a timing write moves it. The write recovery of an
+    // earlier WR counts for an RDA as well, because the DRAM holds its
+    // internal precharge for it.
+    assign precharge_point = auto_q
         && (act_age_q >= tras_limit)
         && (read_age_q >= trtp_limit)
         && (write_age_q >= twr_limit);
 
-    assign open_next[b] = act_target[b] || (open_q[b] && !precharge_hit && !auto_precharge);
-    assign closing_next[b] = !act_target[b] && (auto_precharge || (closing_q && !precharge_point));
+    // Closed by RDA or WRA until the next ACT. A PRE, PREsb or PREab
+    // leaves a closed or closing bank as it is.
+    assign auto_next = !act_target[b] && (auto_precharge || auto_q);
+    assign open_next[b] = act_target[b] || (open_q[b] && !precharge_target[b] && !auto_precharge);
+    assign closing_next[b] = !act_target[b] && (auto_precharge || (auto_q && !precharge_point));
 
     // Same-bank ages
-    assign act_age_next = act_target[b] ? age_t'(1) : age_up(act_age_q);
-    assign read_age_next = (column && col_read) ? age_t'(1) : age_up(read_age_q);
-    assign write_age_next = (column && col_write) ? age_t'(1) : age_up(write_age_q);
+    assign act_age_next = act_target[b] ? bank_age_t'(1) : bank_age_up(act_age_q);
+    assign read_age_next = (column && col_read) ? bank_age_t'(1) : bank_age_up(read_age_q);
+    assign write_age_next = (column && col_write) ? bank_age_t'(1) : bank_age_up(write_age_q);
 
-    always_comb begin
-      if (precharge_point) begin
-        precharge_age_next = '0;
-      end else if (precharge_hit) begin
-        precharge_age_next = age_t'(1);
-      end else begin
-        precharge_age_next = age_up(precharge_age_q);
-      end
-    end
+    // tRP runs from every precharge that covers the bank, open or not
+    assign precharge_age_next = precharge_target[b] ? age_t'(1) : age_up(precharge_age_q);
 
     // Page timeout: cycles since the later of the ACT and the last column
     // command
@@ -401,7 +415,7 @@ module crn_sched_bank_table
       if (!rst_n) begin
         open_q[b]       <= 1'b1;
         open_row_q[b]   <= '0;
-        closing_q       <= 1'b0;
+        auto_q          <= 1'b0;
         act_age_q       <= '1;
         precharge_age_q <= '1;
         read_age_q      <= '1;
@@ -410,7 +424,7 @@ module crn_sched_bank_table
       end else begin
         open_q[b]       <= open_next[b];
         open_row_q[b]   <= act_target[b] ? issue.row_row : open_row_q[b];
-        closing_q       <= closing_next[b];
+        auto_q          <= auto_next;
         act_age_q       <= act_age_next;
         precharge_age_q <= precharge_age_next;
         read_age_q      <= read_age_next;
@@ -423,6 +437,8 @@ module crn_sched_bank_table
     logic settled;
     logic closed;
     logic column_clear;
+    logic point_trp_clear;
+    logic trp_clear;
 
     assign settled = !unknown_next[RANK];
     assign closed = !open_next[b] && !closing_next[b];
@@ -431,9 +447,16 @@ module crn_sched_bank_table
         && (read_age_next >= trtp_limit)
         && (write_age_next >= twr_limit);
 
+    // tRP from the last precharge, and after an RDA or WRA from P + TRP
+    // with P taken with the limits of this cycle
+    assign point_trp_clear = (act_age_next >= tras_trp_limit)
+        && (read_age_next >= trtp_trp_limit)
+        && (write_age_next >= twr_trp_limit);
+    assign trp_clear = (precharge_age_next >= trp_limit) && (!auto_next || point_trp_clear);
+
     assign act_ready_next[b] = settled && closed
         && (act_age_next >= trc_limit)
-        && (precharge_age_next >= trp_limit)
+        && trp_clear
         && group_act_clear_next[GROUP]
         && rank_act_clear_next[RANK];
     assign pre_ready_next[b] = settled && open_next[b] && pre_clear_next[b];
@@ -446,7 +469,7 @@ module crn_sched_bank_table
         && bus_write_clear_next;
     assign rd_ready_next[b] = rd_ready_no_switch_next[b] && switch_read_clear_next[RANK];
     assign wr_ready_next[b] = wr_ready_no_switch_next[b] && switch_write_clear_next[RANK];
-    assign idle_next[b] = settled && closed && (precharge_age_next >= trp_limit);
+    assign idle_next[b] = settled && closed && trp_clear;
     assign timeout_next[b] = settled && open_next[b] && !cfg.page_close
         && (page_age_next >= cfg.policy.page_timeout) && !queued_hit_banks[b];
   end
