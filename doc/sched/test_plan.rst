@@ -176,12 +176,15 @@ Section  Feature or rule                     Tests                              
 5.3      timing rules                        every test, perf_hit_spread,                    DRAM model, and the bank rules of the pick
                                              perf_hit_one_group, s3_refsb_then_act,          unit
                                              reg_write_traffic (slower values), pick unit
-                                             random tests (values 2 to 12)
+                                             random tests (values 2 to 12),
+                                             rep_pre_closed_trp, rep_presb_closed_trp,
+                                             rep_pre_closed_maint
 5.4      bank state rules                    every test                                      DRAM model, bank table checker
 5.5      auto-precharge point                ap_after_write, s2_rda_then_refresh,            DRAM model
-                                             rand_close
+                                             rand_close, rep_ap_exact
 5.6      timing register changes             reg_write_traffic, written while idle (section  DRAM model, APB model
-                                             6)
+                                             6), rep_ap_trtp_write, rep_ap_twr_write,
+                                             rep_ap_tras_write
 6.1      row state                           every test, pick unit (every allocation)        reference model, pick unit compare
 6.2-6.3  readiness, eligibility              s1_aged_write_dep, s1_stopped_rank_write, pick  reference model, pick unit compare,
                                              unit s1_aged_write_dep, s1_stopped_rank_write   ordering model
@@ -354,6 +357,16 @@ rank_closed_passed_over   section 8: ``rank_closed`` first high in the cycle aft
                           to a closed bank of the rank is passed over by the pick of the stop's first cycle
 late_kill_seen            M16 and section 10: an ACT dropped by a ``blocked`` bit high in its issue cycle alone
                           goes three cycles later, and the reference model counts each late kill
+rep_pre_closed_trp        section 5.3: an ACT to a bank closed long before waits TRP from a PREab covering it
+                          (rank stop, withdrawn urgent REFab)
+rep_presb_closed_trp      the same after a PREsb
+rep_pre_closed_maint      a VRR or REFsb handshake waits TRP from a PREab or PREsb covering its closed bank
+rep_ap_trtp_write         sections 5.5 and 5.6: TRTP, TWR or TRAS raised to 63 after an RDA or WRA moves its
+rep_ap_twr_write          auto-precharge point, and an urgent REFab waits until max(A + TRAS, R + TRTP,
+rep_ap_tras_write         W + TWR) + TRP
+rep_ap_exact              TRP 2: the ACT after a WRA (W + TWR sets the point) and after an RDA (R + TRTP sets
+                          it), and an urgent REFab after a WRA, each in exactly the first cycle the point and
+                          TRP allow
 ========================  ==========================================================================================
 
 3.2 Queue-with-pick unit tests

@@ -132,7 +132,7 @@ module crn_sys_tb_figures #(
   endfunction
 
   function automatic bit bank_closed(input int b);
-    return !crn_sched_tb.u_dram.open[b] && (crn_sched_tb.u_dram.close_at[b] <= cycle);
+    return !crn_sched_tb.u_dram.open[b] && (crn_sched_tb.u_dram.closed_from(b) <= cycle);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -58,7 +58,7 @@ module crn_sched_tb_dram
   bit                     ap_closed   [TOTAL_BANKS];
   logic [ ROW_WIDTH-1:0]  open_row    [TOTAL_BANKS];
   int                     act_at      [TOTAL_BANKS];
-  int                     close_at    [TOTAL_BANKS];
+  int                     pre_at      [TOTAL_BANKS];
   int                     rd_at       [TOTAL_BANKS];
   int                     wr_at       [TOTAL_BANKS];
   int                     ref_win_end [TOTAL_BANKS];
@@ -82,6 +82,8 @@ module crn_sched_tb_dram
   int                     vrr_pre_bank;
   longint                 mem         [logic [ADDR_WIDTH-1:0]];
   timing_t                tm;
+  timing_t                tm_reg;
+  timing_t                tm_hist     [3];
 
   // ---------------------------------------------------------------------------
   // Statistics and counts since reset
@@ -118,7 +120,7 @@ module crn_sched_tb_dram
       ap_closed[b]      = 1'b0;
       open_row[b]       = '0;
       act_at[b]         = LONG_AGO;
-      close_at[b]       = LONG_AGO;
+      pre_at[b]         = LONG_AGO;
       rd_at[b]          = LONG_AGO;
       wr_at[b]          = LONG_AGO;
       ref_win_end[b]    = LONG_AGO;
@@ -148,6 +150,8 @@ module crn_sched_tb_dram
     vrr_pre_due          = LONG_AGO;
     vrr_pre_bank         = 0;
     tm                   = TIMING_RESET;
+    tm_reg               = TIMING_RESET;
+    for (int k = 0; k < 3; k++) tm_hist[k] = TIMING_RESET;
     n_rule_checks        = 0;
     n_read_compares      = 0;
     n_act_blocked_bits   = 0;
@@ -170,8 +174,33 @@ module crn_sched_tb_dram
     if (!ok) error($sformatf("%s broken by %s", name, where));
   endfunction
 
+  // Auto-precharge point, from the ACT, RD and WR of the bank since its ACT
+  function automatic int ap_point(input int b);
+    int point;
+    point = act_at[b] + int'(tm.tras);
+    if (rd_at[b] >= act_at[b] && rd_at[b] + int'(tm.trtp) > point) point = rd_at[b] + int'(tm.trtp);
+    if (wr_at[b] >= act_at[b] && wr_at[b] + int'(tm.twr) > point) point = wr_at[b] + int'(tm.twr);
+    return point;
+  endfunction
+
+  // First cycle in which the bank is closed
+  function automatic int closed_from(input int b);
+    if (open[b]) return cycle + 1;
+    if (ap_closed[b]) return ap_point(b);
+    return LONG_AGO;
+  endfunction
+
+  // First cycle of an ACT or a maintenance handshake by tRP. Every PRE, PREsb
+  // and PREab restarts tRP of each bank it covers, a closed one included.
+  function automatic int trp_from(input int b);
+    int start;
+    start = pre_at[b];
+    if (ap_closed[b] && ap_point(b) > start) start = ap_point(b);
+    return start + int'(tm.trp);
+  endfunction
+
   function automatic bit bank_idle(input int b, input int at);
-    return !open[b] && (close_at[b] <= at) && (at >= close_at[b] + int'(tm.trp));
+    return !open[b] && (closed_from(b) <= at) && (at >= trp_from(b));
   endfunction
 
   // ACT timing of one bank, the blocked bit and the windows aside
@@ -180,8 +209,8 @@ module crn_sched_tb_dram
     int g;
     r = b / BANKS;
     g = b / BANKS_PER_GROUP;
-    rule(!open[b] && close_at[b] <= cycle, "ACT to a closed bank", where);
-    rule(cycle >= close_at[b] + int'(tm.trp), "tRP", where);
+    rule(!open[b] && closed_from(b) <= cycle, "ACT to a closed bank", where);
+    rule(cycle >= trp_from(b), "tRP", where);
     rule(cycle >= act_at[b] + int'(tm.trc), "tRC", where);
     rule(cycle >= group_act[g] + int'(tm.trrd_l), "tRRD_L", where);
     for (int k = r * BANK_GROUPS; k < (r + 1) * BANK_GROUPS; k++) begin
@@ -197,6 +226,7 @@ module crn_sched_tb_dram
     int r;
     r              = b / BANKS;
     open[b]        = 1'b1;
+    ap_closed[b]   = 1'b0;
     open_row[b]    = row;
     act_at[b]      = cycle;
     last_act_cycle[b] = cycle;
@@ -214,7 +244,6 @@ module crn_sched_tb_dram
     rule(cycle >= rd_at[b] + int'(tm.trtp), "tRTP", where);
     rule(cycle >= wr_at[b] + int'(tm.twr), "tWR", where);
     open[b]      = 1'b0;
-    close_at[b]  = cycle;
     ap_closed[b] = 1'b0;
   endfunction
 
@@ -222,10 +251,10 @@ module crn_sched_tb_dram
                                             input string where);
     for (int b = 0; b < TOTAL_BANKS; b++) begin
       if (targets[b]) begin
-        rule(!open[b] && close_at[b] <= cycle, "maintenance to a closed bank", where);
-        rule(cycle >= close_at[b] + int'(tm.trp), "tRP before maintenance", where);
+        rule(!open[b] && closed_from(b) <= cycle, "maintenance to a closed bank", where);
+        rule(cycle >= trp_from(b), "tRP before maintenance", where);
         rule(cycle >= any_win_end[b], "the engine's window", where);
-        if (ap_closed[b] && close_at[b] + int'(tm.trp) > cycle - 4) n_ap_then_maint++;
+        if (ap_closed[b] && ap_point(b) + int'(tm.trp) > cycle - 4) n_ap_then_maint++;
       end
     end
   endfunction
@@ -299,6 +328,7 @@ module crn_sched_tb_dram
         rule(open[b], "PRE to an open bank", where);
         if (cycle == rd_at[b] + int'(tm.trtp) || cycle == wr_at[b] + int'(tm.twr)) n_pre_at_col++;
         if (open[b]) do_pre(b, where);
+        pre_at[b] = cycle;
         if (cycle == vrr_pre_due && b == vrr_pre_bank) n_vrr_pre++;
         count[C_PRE]++;
       end
@@ -308,8 +338,9 @@ module crn_sched_tb_dram
           if (unknown[r]) last_start_preab[r] = cycle;
         end else rule(row_group == '0, "PREsb encoding", where);
         for (int k = 0; k < BANKS; k++) begin
-          if ((row_cmd == ROW_PREAB || (k % BANKS_PER_GROUP) == set) && open[r*BANKS+k]) begin
-            do_pre(r * BANKS + k, where);
+          if (row_cmd == ROW_PREAB || (k % BANKS_PER_GROUP) == set) begin
+            if (open[r*BANKS+k]) do_pre(r * BANKS + k, where);
+            pre_at[r*BANKS+k] = cycle;
           end
         end
         if (row_cmd == ROW_PREAB) unknown[r] = 1'b0;
@@ -421,12 +452,10 @@ module crn_sched_tb_dram
     if (last_col_dir >= 0 && last_col_dir != int'(write)) count[C_TURN]++;
     last_col_dir = int'(write);
 
-    // Auto-precharge point, the first cycle a PRE to the bank is legal
+    // The auto-precharge point is found whenever it is needed, because a
+    // timing write after the column command can still move it
     if (col_cmd == COL_RDA || col_cmd == COL_WRA) begin
-      open[b]     = 1'b0;
-      close_at[b] = act_at[b] + int'(tm.tras);
-      if (rd_at[b] + int'(tm.trtp) > close_at[b]) close_at[b] = rd_at[b] + int'(tm.trtp);
-      if (wr_at[b] + int'(tm.twr) > close_at[b]) close_at[b] = wr_at[b] + int'(tm.twr);
+      open[b]      = 1'b0;
       ap_closed[b] = 1'b1;
     end
   endfunction
@@ -457,7 +486,7 @@ module crn_sched_tb_dram
     for (int r = 0; r < NUM_RANKS; r++) begin
       expect_high = stop_q1[r] && !unknown[r] && !maint_q1[r];
       for (int b = r * BANKS; b < (r + 1) * BANKS; b++) begin
-        if (open[b] || close_at[b] > cycle || cycle < close_at[b] + int'(tm.trp)) expect_high = 1'b0;
+        if (!bank_idle(b, cycle)) expect_high = 1'b0;
       end
       if (row_valid && int'(row_rank) == r) expect_high = 1'b0;
       if (col_valid && int'(col_rank) == r) expect_high = 1'b0;
@@ -474,14 +503,65 @@ module crn_sched_tb_dram
     end
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Per-cycle step
-  // ---------------------------------------------------------------------------
   bit hs;
   int act_b;
 
+  // ---------------------------------------------------------------------------
+  // Timing register values
+  // ---------------------------------------------------------------------------
+  // The registers are followed from the APB port in mid-cycle. A rule checked
+  // in cycle i takes the values of cycle i - 2.
+  logic [31:0] timing_strobe;
+  logic [31:0] timing_merged;
+  int          timing_index;
+
+  always @(negedge clk) begin
+    tm_hist[2] = tm_hist[1];
+    tm_hist[1] = tm_hist[0];
+    tm_hist[0] = tm_reg;
+    if (!rst_n) tm_reg = TIMING_RESET;
+    else if (crn_sched_tb.psel && crn_sched_tb.penable && crn_sched_tb.pready && crn_sched_tb.pwrite &&
+             !crn_sched_tb.pslverr && crn_sched_tb.paddr >= A_TIMING0 &&
+             crn_sched_tb.paddr < A_TIMING0 + 12'(4 * TIMING_REGS) && crn_sched_tb.paddr[1:0] == 2'd0) begin
+      timing_index = int'(crn_sched_tb.paddr - A_TIMING0) / 4;
+      for (int k = 0; k < 4; k++) timing_strobe[8*k+:8] = {8{crn_sched_tb.pstrb[k]}};
+      timing_merged = (timing_word(tm_reg, timing_index) & ~timing_strobe) |
+                      (crn_sched_tb.pwdata & timing_strobe);
+      case (timing_index)
+        0: begin
+          tm_reg.trcd = timing_merged[5:0];
+          tm_reg.trp  = timing_merged[13:8];
+          tm_reg.tras = timing_merged[21:16];
+          tm_reg.trc  = timing_merged[29:24];
+        end
+        1: begin
+          tm_reg.trrd_s   = timing_merged[5:0];
+          tm_reg.trrd_l   = timing_merged[13:8];
+          tm_reg.tfaw     = timing_merged[21:16];
+          tm_reg.trefsbrd = timing_merged[29:24];
+        end
+        2: begin
+          tm_reg.trtp   = timing_merged[5:0];
+          tm_reg.twr    = timing_merged[13:8];
+          tm_reg.tccd_s = timing_merged[21:16];
+          tm_reg.tccd_l = timing_merged[29:24];
+        end
+        3: begin
+          tm_reg.tccd_l_wr = timing_merged[5:0];
+          tm_reg.twtr_s    = timing_merged[13:8];
+          tm_reg.twtr_l    = timing_merged[21:16];
+          tm_reg.trtw      = timing_merged[29:24];
+        end
+        default: tm_reg.trtrs = timing_merged[5:0];
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle step
+  // ---------------------------------------------------------------------------
   always @(posedge clk) begin
-    tm = crn_sched_tb.timing;
+    tm = tm_hist[2];
     hs = maint_valid && maint_ready;
 
     if (!rst_n) begin

@@ -201,6 +201,7 @@ module crn_sched_tb_ref
   logic [ROW_WIDTH-1:0]    b_row       [TOTAL_BANKS];
   int                      b_act       [TOTAL_BANKS];
   int                      b_pre       [TOTAL_BANKS];
+  bit                      b_ap        [TOTAL_BANKS];
   int                      b_read      [TOTAL_BANKS];
   int                      b_write     [TOTAL_BANKS];
   int                      b_use       [TOTAL_BANKS];
@@ -428,13 +429,30 @@ module crn_sched_tb_ref
   // ---------------------------------------------------------------------------
   // Timing rules, command legal in cycle at
   // ---------------------------------------------------------------------------
+  // Last precharge of the bank: a PRE, PREsb or PREab covering it, or the
+  // auto-precharge point, found with the timing values in force
+  function automatic int pre_point(input int flat);
+    int point;
+    point = b_pre[flat];
+    if (b_ap[flat]) begin
+      if (b_act[flat] + int'(timing.tras) > point) point = b_act[flat] + int'(timing.tras);
+      if (b_read[flat] >= b_act[flat] && b_read[flat] + int'(timing.trtp) > point) begin
+        point = b_read[flat] + int'(timing.trtp);
+      end
+      if (b_write[flat] >= b_act[flat] && b_write[flat] + int'(timing.twr) > point) begin
+        point = b_write[flat] + int'(timing.twr);
+      end
+    end
+    return point;
+  endfunction
+
   function automatic bit act_legal(input int flat, input int at);
     int rank;
     int group;
     rank  = flat / BANKS;
     group = flat / BANKS_PER_GROUP;
     if (r_unknown[rank] || b_open[flat]) return 1'b0;
-    if (at < b_pre[flat] + int'(timing.trp)) return 1'b0;
+    if (at < pre_point(flat) + int'(timing.trp)) return 1'b0;
     if (at < b_act[flat] + int'(timing.trc)) return 1'b0;
     for (int g = rank * BANK_GROUPS; g < (rank + 1) * BANK_GROUPS; g++) begin
       if (at < g_act[g] + ((g == group) ? int'(timing.trrd_l) : int'(timing.trrd_s))) return 1'b0;
@@ -508,6 +526,7 @@ module crn_sched_tb_ref
       b_row[b]        = '0;
       b_act[b]        = NEVER;
       b_pre[b]        = NEVER;
+      b_ap[b]         = 1'b0;
       b_read[b]       = NEVER;
       b_write[b]      = NEVER;
       b_use[b]        = NEVER;
@@ -1223,12 +1242,10 @@ module crn_sched_tb_ref
     b_use[flat] = cycle;
     if (s_miss_strict[flat]) b_hits_low[flat]++;
     if (s_miss_loose[flat]) b_hits_high[flat]++;
-    // Auto-precharge point, the first cycle a PRE would be legal
+    // Auto-precharge, its point found in pre_point
     if (col_cmd[0]) begin
       b_open[flat] = 1'b0;
-      b_pre[flat]  = b_act[flat] + int'(timing.tras);
-      if (b_read[flat] + int'(timing.trtp) > b_pre[flat]) b_pre[flat] = b_read[flat] + int'(timing.trtp);
-      if (b_write[flat] + int'(timing.twr) > b_pre[flat]) b_pre[flat] = b_write[flat] + int'(timing.twr);
+      b_ap[flat]   = 1'b1;
     end
 
     e_valid[x] = 1'b0;
@@ -1236,9 +1253,10 @@ module crn_sched_tb_ref
     completed++;
   endtask
 
-  // A closed target bank of PREsb or PREab is left as it is
+  // A closed target bank of PREsb or PREab stays closed, and its tRP
+  // restarts
   task automatic close_bank(input int flat);
-    if (b_open[flat]) b_pre[flat] = cycle;
+    b_pre[flat]  = cycle;
     b_open[flat] = 1'b0;
     if (b_vrr_hold[flat]) begin
       b_vrr_hold[flat] = 1'b0;
@@ -1291,6 +1309,7 @@ module crn_sched_tb_ref
     case (row_cmd)
       3'(ROW_ACT): begin
         b_open[flat]      = 1'b1;
+        b_ap[flat]        = 1'b0;
         b_row[flat]       = row_row;
         b_act[flat]       = cycle;
         b_use[flat]       = cycle;

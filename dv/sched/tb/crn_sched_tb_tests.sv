@@ -249,6 +249,7 @@ module crn_sched_tb_tests
   `include "crn_sched_tb_tests_directed.svh"
   `include "crn_sched_tb_tests_random.svh"
   `include "crn_sched_tb_tests_bound.svh"
+  `include "crn_sched_tb_tests_precharge.svh"
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -298,6 +299,13 @@ module crn_sched_tb_tests
       "rank_closed_stop":       t_rank_closed_stop();
       "rank_closed_passed_over": t_rank_closed_passed_over();
       "late_kill_seen":         t_late_kill_seen();
+      "rep_pre_closed_trp":     t_rep_pre_closed_trp();
+      "rep_presb_closed_trp":   t_rep_presb_closed_trp();
+      "rep_pre_closed_maint":   t_rep_pre_closed_maint();
+      "rep_ap_trtp_write":      t_rep_ap_write(0);
+      "rep_ap_twr_write":       t_rep_ap_write(1);
+      "rep_ap_tras_write":      t_rep_ap_write(2);
+      "rep_ap_exact":           t_rep_ap_exact();
       "rand_steady":            t_rand(0);
       "rand_bursty":            t_rand(1);
       "rand_open":              t_rand(2);
