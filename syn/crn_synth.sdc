@@ -7,3 +7,7 @@
 # set the slack of the whole block. It is timed again in layout, where the
 # tree has been built.
 set_false_path -from [get_ports rst_n]
+
+# Synthesis times an ideal clock, so setup keeps 30 ps for the skew of the
+# tree that layout builds on top of the 50 ps that layout keeps
+set_clock_uncertainty -setup 80 [get_clocks clk]

@@ -18,6 +18,26 @@ if {[llength $clock_ports] > 0} {
   create_clock -name clk -period $clk_period
 }
 
+# The block's margins: setup keeps 50 ps for the jitter of the clock source
+# and the on-chip variation that the flow does not derate, and hold keeps
+# 20 ps for the variation of the skew between two registers.
+set setup_uncertainty 50
+set hold_uncertainty  20
+
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
+
+# -----------------------------------------------------------------------------
+# Port drive and load
+# -----------------------------------------------------------------------------
+# Every input is driven by a BUFx2, which stands for the other unit's cell
+# behind it as it stands for the neighbouring block's port buffer
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+
+# A unit output sees a BUFx2 input (0.51 fF) and about 10 um of wire
+# (0.16 fF/um), as a block output does
+set_load -pin_load 2.0 [all_outputs]
+
 # -----------------------------------------------------------------------------
 # Unit ports
 # -----------------------------------------------------------------------------
@@ -37,12 +57,14 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 # Block ports on a unit
 # -----------------------------------------------------------------------------
 # Where a unit port is also a port of the block under the same name, it keeps
-# the delays of the block's constraints: blocked after 10 % of the period,
-# the maintenance request after 15 %, and maint_ready and the ACT monitor
-# settled within the first 30 %. Units without these ports match nothing.
-set blocked_in_max [expr {0.10 * $clk_period}]
-set request_in_max [expr {0.15 * $clk_period}]
-set engine_out_max [expr {0.70 * $clk_period}]
+# the delays of the block's constraints: blocked after 16.5 % of the period,
+# the maintenance request after 20 %, rst_n after 10 %, and maint_ready and
+# the ACT monitor settled within the first 35 %. The engine's constraints
+# hold its side to the same budgets. Units without these ports match nothing.
+set blocked_in_max [expr {0.165 * $clk_period}]
+set request_in_max [expr {0.20 * $clk_period}]
+set reset_in_max   [expr {0.10 * $clk_period}]
+set engine_out_max [expr {0.65 * $clk_period}]
 
 set blocked_inputs [get_ports -quiet {blocked[*]}]
 
@@ -63,13 +85,12 @@ set engine_outputs [get_ports -quiet {
   act_row[*]
 }]
 
-# rst_n leaves the reset synchronizer's flop and arrives like blocked, as in
-# the block's constraints
+# rst_n must leave a flop on this clock, as in the block's constraints
 set reset_inputs [get_ports -quiet rst_n]
 
 if {[llength $reset_inputs] > 0} {
-  set_input_delay -max $blocked_in_max -clock clk $reset_inputs
-  set_input_delay -min $io_min         -clock clk $reset_inputs
+  set_input_delay -max $reset_in_max -clock clk $reset_inputs
+  set_input_delay -min $io_min       -clock clk $reset_inputs
 }
 
 if {[llength $blocked_inputs] > 0} {
