@@ -53,5 +53,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 export HOLD_SLACK_MARGIN  = 5
 export SETUP_SLACK_MARGIN = 5
 
+# The scheduler units repair hold once more after the clock tree, with a
+# higher buffer cap, because all of their many inputs have a minimum delay
+# of zero.
+ifneq ($(filter sched_%,$(PNR_RUN)),)
+export POST_CTS_TCL = $(PNR_DIR)hold_repair.tcl
+endif
+
 # Per-corner slack, unrouted nets and run figures after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)final_figures.tcl

@@ -55,6 +55,7 @@ module crn_sched_issue_flat
     input logic     [ RQ_INDEX_WIDTH-1:0] slot_row_index,
     input logic                           slot_row_vrr,
     input logic                           slot_row_hs,
+    input logic     [    TOTAL_BANKS-1:0] slot_act_select,
     input logic                           slot_col_load,
     input col_cmd_e                       slot_col_cmd,
     input logic     [     RANK_WIDTH-1:0] slot_col_rank,
@@ -122,6 +123,7 @@ module crn_sched_issue_flat
   assign slot_bus.row_index  = slot_row_index;
   assign slot_bus.row_vrr    = slot_row_vrr;
   assign slot_bus.row_hs     = slot_row_hs;
+  assign slot_bus.act_select = slot_act_select;
   assign slot_bus.col_load   = slot_col_load;
   assign slot_bus.col_cmd    = slot_col_cmd;
   assign slot_bus.col_rank   = slot_col_rank;

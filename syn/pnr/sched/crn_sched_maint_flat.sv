@@ -16,9 +16,10 @@ module crn_sched_maint_flat
     input logic [     BANKS-1:0] maint_banks,
     input logic [ ROW_WIDTH-1:0] maint_row,
 
-    // Rank stop and queued banks
+    // Rank stop and next-cycle queued banks of both queues
     input logic [  NUM_RANKS-1:0] rank_stop_q,
-    input logic [TOTAL_BANKS-1:0] mode_queued_banks,
+    input logic [TOTAL_BANKS-1:0] read_queued_next,
+    input logic [TOTAL_BANKS-1:0] write_queued_next,
 
     // Configuration
     input logic                    cfg_en,
@@ -82,6 +83,8 @@ module crn_sched_maint_flat
     output logic                           maint_cand_vrr_close,
 
     // Status
+    input  logic                  stat_write_mode,
+    output logic                  stat_vrr_open,
     output logic                  stat_urgent_late,
     output logic                  stat_maint_rank_off,
     output logic [RANK_WIDTH-1:0] stat_maint_rank
@@ -162,6 +165,9 @@ module crn_sched_maint_flat
   assign maint_cand_vrr              = maint_bus.cand_vrr;
   assign maint_cand_vrr_close        = maint_bus.cand_vrr_close;
 
+  assign stat_bus.write_mode         = stat_write_mode;
+
+  assign stat_vrr_open               = stat_bus.vrr_open;
   assign stat_urgent_late            = stat_bus.urgent_late;
   assign stat_maint_rank_off         = stat_bus.maint_rank_off;
   assign stat_maint_rank             = stat_bus.maint_rank;
@@ -179,7 +185,8 @@ module crn_sched_maint_flat
       .maint_banks      (maint_banks),
       .maint_row        (maint_row),
       .rank_stop_q      (rank_stop_q),
-      .mode_queued_banks(mode_queued_banks),
+      .read_queued_next (read_queued_next),
+      .write_queued_next(write_queued_next),
       .cfg              (cfg_bus),
       .bank             (bank_bus),
       .issue            (issue_bus),

@@ -150,6 +150,7 @@ module crn_sched_pick_flat
     output logic     [ RQ_INDEX_WIDTH-1:0] slot_row_index,
     output logic                           slot_row_vrr,
     output logic                           slot_row_hs,
+    output logic     [    TOTAL_BANKS-1:0] slot_act_select,
     output logic                           slot_col_load,
     output col_cmd_e                       slot_col_cmd,
     output logic     [     RANK_WIDTH-1:0] slot_col_rank,
@@ -343,6 +344,7 @@ module crn_sched_pick_flat
   assign slot_row_index              = slot_bus.row_index;
   assign slot_row_vrr                = slot_bus.row_vrr;
   assign slot_row_hs                 = slot_bus.row_hs;
+  assign slot_act_select             = slot_bus.act_select;
   assign slot_col_load               = slot_bus.col_load;
   assign slot_col_cmd                = slot_bus.col_cmd;
   assign slot_col_rank               = slot_bus.col_rank;

@@ -95,6 +95,7 @@ module crn_sched_queue_flat
     output logic [    TOTAL_BANKS-1:0] cand_elig_miss_banks,
     output logic [    TOTAL_BANKS-1:0] cand_hit_banks,
     output logic [    TOTAL_BANKS-1:0] cand_queued_banks,
+    output logic [    TOTAL_BANKS-1:0] cand_queued_banks_next,
     output logic [    COUNT_WIDTH-1:0] cand_count,
 
     // Masks from the pick
@@ -206,6 +207,7 @@ module crn_sched_queue_flat
   assign cand_elig_miss_banks        = cand_bus.elig_miss_banks;
   assign cand_hit_banks              = cand_bus.hit_banks;
   assign cand_queued_banks           = cand_bus.queued_banks;
+  assign cand_queued_banks_next      = cand_bus.queued_banks_next;
   assign cand_count                  = cand_bus.count;
 
   assign cand_bus.other_hit_banks    = cand_other_hit_banks;
