@@ -18,6 +18,10 @@ TRACKER_TB_F=${TRACKER_TB_F-dv/tb/tracker.f}
 TB_F=${TB_F:-dv/tb.f}
 UNIT_DIR=${UNIT_DIR:-dv/unit}
 TEST_LIST=${TEST_LIST:-dv/tests/list.txt}
+# A known-issue line is "build test seed | expected failure | reason". The
+# expected failure is an extended regular expression that must match the
+# whole failure text of the run, as the result table prints it. Any other
+# failure of that run counts as a failure.
 KNOWN_ISSUES=${KNOWN_ISSUES:-dv/tests/known_issues.txt}
 LINT_WAIVERS=${LINT_WAIVERS:-rtl/lint_waivers.vlt}
 TB_CONTROLS=${TB_CONTROLS:-dv/tb/crn_tb.vlt}
@@ -130,10 +134,10 @@ run_one() {
 
   # A pass needs exit status 0, one result line, which passes this test, and
   # no error line
-  local results errors
+  local results errors error_count result_count
   results=$(grep -E "$RESULT_PATTERN" "$log")
   errors=$(grep -E "$ERROR_PATTERN" "$log" | head -1)
-  local result_count
+  error_count=$(grep -cE "$ERROR_PATTERN" "$log")
   result_count=$(grep -cE "$RESULT_PATTERN" "$log")
 
   status=FAIL
@@ -142,13 +146,17 @@ run_one() {
   elif [[ $rc -eq 124 || $rc -eq 137 ]]; then
     reason="timed out after ${TEST_TIMEOUT} s of processor time or ${TEST_WALL_LIMIT} s"
   elif [[ -n $errors ]]; then
+    # The count and the result line tell one error from several
     reason="error: $errors"
+    [[ $error_count -gt 1 ]] && reason+="; $error_count error lines"
+    [[ -n $results ]] && reason+="; $results"
   elif [[ $result_count -eq 0 ]]; then
     reason="no result line (exit $rc)"
   elif [[ $result_count -gt 1 ]]; then
     reason="$result_count result lines"
   elif [[ $results != "TEST $test PASSED" ]]; then
     reason=$results
+    [[ $rc -ne 0 ]] && reason="$results; exit status $rc"
   elif [[ $rc -ne 0 ]]; then
     reason="exit status $rc"
   else
@@ -157,7 +165,7 @@ run_one() {
   fi
 
   printf '%s\t%s\t%s\n' "$status" "$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.1f", b - a }')" \
-    "$(printf '%s' "$reason" | tr '\t\n' '  ' | cut -c1-200)" > "$record"
+    "$(printf '%s' "$reason" | tr '\t\n' '  ' | cut -c1-1000)" > "$record"
 }
 
 build_dir_name() {
@@ -199,6 +207,7 @@ list_errors=()
 declare -a tests=()
 declare -A listed=()
 declare -A known=()
+declare -A expected=()
 
 list_source=$TEST_LIST
 if [[ ! -f $TEST_LIST ]]; then
@@ -232,9 +241,20 @@ if [[ -f $KNOWN_ISSUES ]]; then
   while IFS= read -r line || [[ -n $line ]]; do
     line_number=$((line_number + 1))
     [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
-    read -r build test seed reason <<< "$line"
-    if [[ -z ${reason:-} ]]; then
-      list_errors+=("$KNOWN_ISSUES:$line_number: cannot read \"$line\" (build test seed reason)")
+    # The pattern may hold " | ", the reason may not
+    head=${line%% | *}
+    rest=${line#* | }
+    pattern=${rest% | *}
+    reason=${rest##* | }
+    read -r build test seed extra <<< "$head"
+    if [[ $head == "$line" || $pattern == "$rest" || -z ${seed:-} || -n ${extra:-} ]] \
+      || [[ -z ${pattern//[[:space:]]/} || -z ${reason//[[:space:]]/} ]]; then
+      list_errors+=("$KNOWN_ISSUES:$line_number: cannot read \"$line\" (build test seed | expected failure | reason)")
+      continue
+    fi
+    [[ "" =~ $pattern ]]
+    if [[ $? -eq 2 ]]; then
+      list_errors+=("$KNOWN_ISSUES:$line_number: \"$pattern\" is not an extended regular expression")
       continue
     fi
     key="$build $test $seed"
@@ -243,6 +263,7 @@ if [[ -f $KNOWN_ISSUES ]]; then
       continue
     fi
     known[$key]=$reason
+    expected[$key]=$pattern
   done < "$KNOWN_ISSUES"
 fi
 
@@ -347,15 +368,17 @@ for key in "${tests[@]}"; do
     status=FAIL seconds=0 reason="no result record"
   fi
   label=$status
-  if [[ -n ${known[$key]:-} ]]; then
-    if [[ $status == PASS ]]; then
-      label="KNOWN ISSUE (passed)"
-      known_passed=$((known_passed + 1))
-    else
-      label="KNOWN ISSUE (failed)"
-      known_failed=$((known_failed + 1))
-    fi
-    reason="${reason:+$reason; }known issue: ${known[$key]}"
+  if [[ -n ${known[$key]:-} && $status == PASS ]]; then
+    label="KNOWN ISSUE (passed)"
+    known_passed=$((known_passed + 1))
+    reason="known issue: ${known[$key]}"
+  elif [[ -n ${known[$key]:-} && $reason =~ ^(${expected[$key]})$ ]]; then
+    label="KNOWN ISSUE (failed)"
+    known_failed=$((known_failed + 1))
+    reason="$reason; known issue: ${known[$key]}"
+  elif [[ -n ${known[$key]:-} ]]; then
+    failed=$((failed + 1))
+    reason="$reason; not the known issue's failure \"${expected[$key]}\""
   elif [[ $status == PASS ]]; then
     passed=$((passed + 1))
   else
@@ -375,6 +398,6 @@ if [[ ${#tests[@]} -eq 0 && -f $TEST_LIST ]]; then
   failed=$((failed + 1))
 fi
 
-echo "known issues: $((known_passed + known_failed)) ($known_failed failed, $known_passed passed), not counted below"
+echo "known issues: $((known_passed + known_failed)) ($known_failed failed as expected, $known_passed passed), not counted below"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -32,9 +32,11 @@ formal: formal-proofs formal-sva formal-sched
 # Proofs
 # -----------------------------------------------------------------------------
 # Every task of every .sby file must end in PASS. A failed, undecided or
-# timed-out task fails the target, and so does a missing status file. A task
-# listed in known_issues.txt may end in PASS or FAIL and is not counted; any
-# other result of it fails the target all the same.
+# timed-out task fails the target, and so does a missing status file. A line
+# of known_issues.txt is "proof:task | expected failure | reason". Its task
+# may end in PASS, or in FAIL with every failed-assertion line of its log
+# matching the expected failure, an extended regular expression, and is then
+# not counted. Any other result of it fails the target all the same.
 #
 # The proof files run as the jobs of one make of FORMAL_JOBS jobs, whose job
 # server sby joins, so the tasks of every file share FORMAL_JOBS processes.
@@ -50,9 +52,19 @@ formal-proofs:
 	    result=$$(cat "$$dir/status" 2>/dev/null | cut -d' ' -f1); \
 	    seconds=$$(sed -n 's/.*Elapsed clock time .*(\([0-9]*\)).*/\1/p' "$$dir/logfile.txt" 2>/dev/null | tail -n 1); \
 	    note=; \
-	    if grep -q "^$$task " $(FORMAL_KNOWN) 2>/dev/null; then \
-	      note="known issue"; \
-	      [[ $$result == PASS || $$result == FAIL ]] || status=1; \
+	    known=$$(grep -m 1 "^$$task | " $(FORMAL_KNOWN) 2>/dev/null || true); \
+	    if [[ -n $$known ]]; then \
+	      known=$${known#* | }; \
+	      pattern=$${known% | *}; \
+	      failures=$$(grep 'Assert failed in' "$$dir/logfile.txt" 2>/dev/null || true); \
+	      if [[ $$result == PASS ]]; then \
+	        note="known issue, passed"; \
+	      elif [[ $$result == FAIL && -n $$failures ]] && ! grep -qvE -- "$$pattern" <<< "$$failures"; then \
+	        note="known issue, failed as expected"; \
+	      else \
+	        note="not the known issue's failure \"$$pattern\""; \
+	        status=1; \
+	      fi; \
 	    else \
 	      [[ $$result == PASS ]] || status=1; \
 	    fi; \
@@ -75,7 +87,7 @@ $(FORMAL_PROOFS:%=formal-%): formal-%:
 	  sby sby -f -j $(FORMAL_JOBS) --prefix $(CURDIR)/$(FORMAL_DIR)/$*/task $*.sby \
 	  > $(CURDIR)/$(FORMAL_DIR)/$*.log 2>&1 \
 	  || { grep -E 'DONE|failed|Unreached|ERROR' $(CURDIR)/$(FORMAL_DIR)/$*.log | tail -n 20; \
-	       grep -q '^$*:' $(CURDIR)/$(FORMAL_KNOWN) \
+	       grep -q '^$*:[^ ]* | ' $(CURDIR)/$(FORMAL_KNOWN) \
 	         || { echo "formal $*: sby failed or timed out"; exit 1; }; \
 	       echo "formal $*: a task failed, see the known issues"; }
 

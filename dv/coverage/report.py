@@ -38,13 +38,25 @@ def read_list(path):
     return entries
 
 
+# A line is "build test seed | expected failure | reason", as the test
+# runner reads it. The pattern may hold " | ", the reason may not.
 def read_known(path):
-    known = set()
-    if Path(path).is_file():
-        for raw in Path(path).read_text().splitlines():
-            fields = raw.split()
-            if fields and not fields[0].startswith("#") and len(fields) >= 3:
-                known.add(tuple(fields[:3]))
+    known = {}
+    if not Path(path).is_file():
+        return known
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        head, _, rest = raw.partition(" | ")
+        pattern, _, reason = rest.rpartition(" | ")
+        fields = head.split()
+        if len(fields) != 3 or not pattern.strip() or not reason.strip():
+            item(False, f"known issue {path}:{number} cannot be read")
+            continue
+        try:
+            known[tuple(fields)] = re.compile(pattern)
+        except re.error:
+            item(False, f"known issue {path}:{number}: \"{pattern}\" is not a pattern")
     return known
 
 
@@ -306,11 +318,16 @@ def main():
         group = build if build in builds else "unit"
         data = out / build.replace(":", "_") / f"{test}.{seed}.dat"
         record = out / build.replace(":", "_") / f"{test}.{seed}.result"
-        passed = record.is_file() and record.read_text().startswith("PASS")
+        fields = record.read_text().rstrip("\n").split("\t") if record.is_file() else []
+        passed = fields[:1] == ["PASS"]
+        failure = fields[2] if len(fields) == 3 and not passed else None
         if data.is_file() and passed:
             runs[group].append(data)
-        elif entry in known:
+        elif entry in known and failure is not None and known[entry].fullmatch(failure):
             print(f"no passing run of {build} {test} seed {seed}, a known issue, not counted")
+        elif entry in known:
+            item(False, f"{build} {test} seed {seed} did not fail as its known issue expects: "
+                        f"{failure or 'no result record'}")
         else:
             item(False, f"no data from a passing run of {build} {test} seed {seed} ({data})")
 
