@@ -235,12 +235,14 @@ module crn_cmd_arbiter_formal
   always_comb begin
     if (!init_q) begin
       a_reset_idle : assert (!reset_q || (!issue_bus.req_valid && (held == '0)));
+      // No request is shown in a cycle with rst_n low
+      a_reset_port : assert (rst_n || !issue_bus.req_valid);
 
       // No request shows a bank inside a window
       a_no_window : assert (!issue_bus.req_valid || ((issue_bus.req_banks & rank_window) == '0));
 
-      // Valid stays high until the handshake
-      a_valid_held : assert (!waiting_q || issue_bus.req_valid);
+      // Valid stays high until the handshake or reset
+      a_valid_held : assert (!waiting_q || !rst_n || issue_bus.req_valid);
 
       // Payload stable, or replaced by an urgent request
       a_payload_stable :
@@ -251,7 +253,8 @@ module crn_cmd_arbiter_formal
       assert (!waiting_q || !urgent_q || (issue_bus.req_urgent && (payload == payload_q)));
 
       // One source per request, one event per handshake
-      a_one_source : assert (held_onehot && ((held != '0) == issue_bus.req_valid) && hs_exact);
+      a_one_source :
+      assert (held_onehot && (!rst_n || ((held != '0) == issue_bus.req_valid)) && hs_exact);
 
       a_event_copy :
       assert ((issue_bus.ev_valid == hs_q) && (!hs_q || (event_payload == payload_q)));
@@ -334,7 +337,7 @@ module crn_cmd_arbiter_formal
     if (!init_q) begin
       l_event_source :
       assert ((u_arbiter.ev_source_q == issued_q) && (issue_bus.ev_valid == (issued_q != '0)));
-      l_out_source : assert (out_onehot && (issue_bus.req_valid == (out_source != '0)));
+      l_out_source : assert (out_onehot && (u_arbiter.out_valid_q == (out_source != '0)));
     end
   end
 

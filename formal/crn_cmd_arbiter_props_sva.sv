@@ -43,6 +43,9 @@ module crn_cmd_arbiter_props_sva
   p_reset_idle :
   assert property (!rst_n |=> !req_valid && (held == '0));
 
+  p_reset_port :
+  assert property (!rst_n |-> !req_valid);
+
   p_no_window :
   assert property (disable iff (!rst_n)
     req_valid |-> (req_banks & window[req_rank*BANKS+:BANKS]) == '0);

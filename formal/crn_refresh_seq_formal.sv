@@ -171,11 +171,18 @@ module crn_refresh_seq_formal
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // The timer's outputs are free. The rank is ACTIVE or SETTLING while a
-  // refresh is outstanding or its event is due, as the settle rule gives.
+  // The timer's outputs are free, except that the rank is DISABLED in the
+  // cycle after a reset cycle, as the timer's state register gives. The
+  // rank is ACTIVE or SETTLING while a refresh is outstanding or its event
+  // is due, as the settle rule gives.
   rank_state_e state;
   logic        runs;
   logic        idle;
+  logic        reset_q;
+
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+  end
 
   assign state = rank_state_e'(rank_state);
   assign runs  = (state == RANK_ACTIVE) || (state == RANK_SETTLING);
@@ -186,6 +193,9 @@ module crn_refresh_seq_formal
       m_reset_first : assume (!rst_n);
     end
     m_state_legal : assume (rank_state <= 3'(RANK_SELF_REFRESH));
+    if (!init_q && reset_q) begin
+      m_disabled_after_reset : assume (state == RANK_DISABLED);
+    end
     m_force_legal : assume (force_level >= 1);
     m_pullin_legal : assume ((pullin_max >= 1) && (pullin_max <= 3'(PULLIN_MAX_MAX)));
     m_other_kind :
@@ -254,48 +264,39 @@ module crn_refresh_seq_formal
   end
 
   // ---------------------------------------------------------------------------
-  // Balance after this cycle's event and earn, and the due level
+  // Due level and old sets of this cycle
   // ---------------------------------------------------------------------------
-  // The class shown in the next cycle is decided from these and from this
-  // cycle's pending mask.
+  // The class shown in a cycle is decided from that cycle's balance, ages
+  // and limits, and from the pending mask of the cycle before.
   localparam int POST_WIDTH = OWED_WIDTH + 2;
 
-  logic        [           2:0] slots;
-  logic signed [POST_WIDTH-1:0] post_owed;
+  logic signed [POST_WIDTH-1:0] owed_now;
   logic signed [POST_WIDTH-1:0] due_level;
-  logic signed [POST_WIDTH-1:0] post_owed_q;
-  logic signed [POST_WIDTH-1:0] due_level_q;
+  logic signed [POST_WIDTH-1:0] rest_floor;
   logic        [     BANKS-1:0] pending_q;
   logic                         running_q;
   logic                         aged;
-  logic                         aged_q;
 
   always_comb begin
-    slots = '0;
-    if (refab_event) begin
-      slots = 3'(SLOTS_PER_ROUND);
-    end else if (ref_event) begin
-      slots = 3'd1;
-    end
-    post_owed = POST_WIDTH'(owed) - POST_WIDTH'(slots) + POST_WIDTH'(earn);
+    owed_now  = POST_WIDTH'(owed);
     due_level = POST_WIDTH'(force_level) - POST_WIDTH'(SLOTS_PER_ROUND);
     if (due_level < 1) begin
       due_level = 1;
     end
+    rest_floor = POST_WIDTH'($countones(~done_q)) -
+        POST_WIDTH'(pullin_max) * POST_WIDTH'(SLOTS_PER_ROUND);
     aged = 1'b0;
     for (int s = 0; s < REFRESH_SETS; s++) begin
-      if (!covered[s] && !idle && (({1'b0, age[s]} + (AGE_WIDTH + 1)'(earn)) >= force_level)) begin
+      if ({1'b0, age[s]} >= (AGE_WIDTH + 1)'(force_level)) begin
         aged = 1'b1;
       end
     end
+    aged = aged && (owed_now >= rest_floor);
   end
 
   always_ff @(posedge clk) begin
-    post_owed_q <= post_owed;
-    due_level_q <= due_level;
-    pending_q   <= pending;
-    running_q   <= rst_n && runs;
-    aged_q      <= aged;
+    pending_q <= pending;
+    running_q <= rst_n && runs;
   end
 
   // ---------------------------------------------------------------------------
@@ -318,9 +319,9 @@ module crn_refresh_seq_formal
   end
 
   assign below_due = cand_valid && (cand_bus.klass[0] == CLASS_DUE) && (state == RANK_ACTIVE)
-                  && running_q && (post_owed_q < due_level_q) && !aged_q;
+                  && running_q && (owed_now < due_level) && !aged;
   assign aged_due  = cand_valid && (cand_bus.klass[0] == CLASS_DUE) && (state == RANK_ACTIVE)
-                  && running_q && aged_q;
+                  && running_q && aged;
 
   always_comb begin
     if (check) begin
@@ -374,8 +375,8 @@ module crn_refresh_seq_formal
       c_start_refab : cover (refab_event && start_q);
       c_aged_due : cover (aged_due && ((pending_q & cand_bus.banks[0]) != '0));
       c_postponed :
-      cover (running_q && (state == RANK_ACTIVE) && (post_owed_q >= 1)
-                           && (post_owed_q < due_level_q) && !cand_valid);
+      cover (running_q && (state == RANK_ACTIVE) && (owed_now >= 1)
+                           && (owed_now < due_level) && !cand_valid);
     end
   end
 

@@ -62,15 +62,11 @@ module crn_refresh_seq_props_sva
     logic                                   start_q;
     logic                                   all_bank_shape;
     logic                                   set_shape;
-    int                                     slots;
-    int                                     post_owed;
     int                                     due_level;
-    int                                     post_owed_q;
-    int                                     due_level_q;
+    int                                     rest_floor;
     logic [       BANKS-1:0]                pending_q;
     logic                                   running_q;
     logic                                   aged;
-    logic                                   aged_q;
 
     always_comb begin
       per_bank       = active[r].ref_per_bank;
@@ -85,19 +81,18 @@ module crn_refresh_seq_props_sva
       lock_set       = lock_q ? lock_set_q : cand_set;
       all_bank_shape = (cand_cmd[r] == CMD_REFAB) && (cand_banks[r] == '1);
       set_shape      = (cand_cmd[r] == CMD_REFSB) && (cand_banks[r] == set_banks(cand_set));
-      slots          = refab_event ? SLOTS_PER_ROUND : int'(ref_event);
-      post_owed      = int'(owed[r]) - slots + int'(earn[r]);
       due_level      = int'(active[r].force_level) - SLOTS_PER_ROUND;
       if (due_level < 1) begin
         due_level = 1;
       end
+      rest_floor = $countones(~done_q) - SLOTS_PER_ROUND * int'(active[r].pullin_max);
       aged = 1'b0;
       for (int s = 0; s < REFRESH_SETS; s++) begin
-        if (!(ref_event && (refab_event || (ev_set == SET_WIDTH'(s)))) && !idle
-            && (int'(age[r][s]) + int'(earn[r]) >= int'(active[r].force_level))) begin
+        if (int'(age[r][s]) >= int'(active[r].force_level)) begin
           aged = 1'b1;
         end
       end
+      aged   = aged && (int'(owed[r]) >= rest_floor);
 
       oldest = 1'b1;
       for (int s = 0; s < REFRESH_SETS; s++) begin
@@ -123,11 +118,8 @@ module crn_refresh_seq_props_sva
         start_q <= (state[r] == RANK_OPENING) || (start_q && !refab_event && runs);
         running_q <= runs;
       end
-      post_owed_q <= post_owed;
-      due_level_q <= due_level;
-      pending_q   <= pending[r*BANKS+:BANKS];
-      aged_q      <= aged;
-      lock_set_q  <= lock_set;
+      pending_q  <= pending[r*BANKS+:BANKS];
+      lock_set_q <= lock_set;
       for (int s = 0; s < REFRESH_SETS; s++) begin
         age_seen_q[s] <= ((ref_event && (refab_event || (ev_set == SET_WIDTH'(s)))) || idle) ?
             '0 : age[r][s];
@@ -154,13 +146,13 @@ module crn_refresh_seq_props_sva
     // pending, unless a set has reached the age due level
     p_due_free :
     assert property (started_q && cand_valid[r] && (cand_klass[r] == CLASS_DUE) && per_bank
-                     && (state[r] == RANK_ACTIVE) && running_q && (post_owed_q < due_level_q)
-                     && !aged_q |-> (pending_q & cand_banks[r]) == '0);
+                     && (state[r] == RANK_ACTIVE) && running_q && (int'(owed[r]) < due_level)
+                     && !aged |-> (pending_q & cand_banks[r]) == '0);
 
     // A due REFsb with a set at the age due level takes the oldest open set
     p_due_oldest :
     assert property (started_q && cand_valid[r] && (cand_klass[r] == CLASS_DUE) && per_bank
-                     && (state[r] == RANK_ACTIVE) && running_q && aged_q && !lock_q |-> oldest);
+                     && (state[r] == RANK_ACTIVE) && running_q && aged && !lock_q |-> oldest);
 
     // A candidate shown outside the cycle of a refresh event is a set not yet
     // refreshed in this round

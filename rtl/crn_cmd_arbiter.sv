@@ -71,6 +71,7 @@ module crn_cmd_arbiter
   logic [     BANKS-1:0] out_banks_q;
   logic [ ROW_WIDTH-1:0] out_row_q;
   logic [   SOURCES-1:0] out_source_q;
+  logic                  port_valid;
   logic                  handshake;
 
   logic                  ev_valid_q;
@@ -80,7 +81,9 @@ module crn_cmd_arbiter
   logic [ ROW_WIDTH-1:0] ev_row_q;
   logic [   SOURCES-1:0] ev_source_q;
 
-  assign handshake = out_valid_q && req_ready;
+  // Reset clears the register only at the next edge, so rst_n gates the port
+  assign port_valid = out_valid_q && rst_n;
+  assign handshake  = port_valid && req_ready;
 
   // ---------------------------------------------------------------------------
   // Refresh and RFM windows per rank
@@ -229,6 +232,11 @@ module crn_cmd_arbiter
   // and refresh mode are taken from this cycle, because a commit or a state
   // change may land between the two stages.
   //
+  // A refresh pick of a SETTLING rank loads only while the rank still
+  // presents a refresh candidate. Without one the rank may be settled in
+  // this cycle and enter SELF_REFRESH or DISABLED with the pick in the
+  // output register.
+  //
   // A VRR pick registered in the last cycle with TRK_EN set is dropped when
   // a commit has just cleared TRK_EN. The tracker hides its candidate from
   // that cycle on, so no VRR of the rank loads after the commit.
@@ -299,7 +307,7 @@ module crn_cmd_arbiter
     assign ev_hit = ev_valid_q && (ev_rank_q == RANK_WIDTH'(Rank))
         && |(pick_banks_q[i] & ev_banks_q);
     assign state_ok = (rank.state[Rank] == RANK_ACTIVE)
-        || ((Kind == KIND_REFRESH) && (rank.state[Rank] == RANK_SETTLING));
+        || ((Kind == KIND_REFRESH) && (rank.state[Rank] == RANK_SETTLING) && cand_valid[i]);
     assign trk_off = (Kind == KIND_VRR) && trk_en_q[Rank] && !cfg.active[Rank].trk_en;
     assign old_set = (Kind != KIND_VRR) && (load_cycle[Rank] || load_cycle_q[Rank]);
     assign base = pick_ok_q[i] && state_ok && !trk_off && !old_set && !mode_hit && !ev_hit
@@ -492,7 +500,7 @@ module crn_cmd_arbiter
   // Interface outputs
   // ---------------------------------------------------------------------------
   assign issue.hs = handshake;
-  assign issue.req_valid = out_valid_q;
+  assign issue.req_valid = port_valid;
   assign issue.req_urgent = out_urgent_q;
   assign issue.req_cmd = out_cmd_q;
   assign issue.req_rank = out_rank_q;

@@ -21,7 +21,7 @@ module crn_refresh_seq
   localparam int SUM_WIDTH = OWED_WIDTH + 2;
   localparam int COUNT_WIDTH = $clog2(BANK_GROUPS + 1);
   localparam int KEY_WIDTH = AGE_WIDTH + 1;
-  localparam int EARN_CASES = 2;
+  localparam int LEFT_WIDTH = SET_WIDTH + 1;
 
   typedef logic [REFRESH_SETS-1:0][KEY_WIDTH-1:0] keys_t;
 
@@ -92,21 +92,27 @@ module crn_refresh_seq
     logic   [REFRESH_SETS-1:0] round_q;
     logic   [   SET_WIDTH-1:0] first_q;
     logic                      lock_q;
-    logic                      ab_valid_q;
-    class_e                    ab_class_q;
-    logic                      pb_valid_q;
-    class_e                    pb_class_q;
     logic                      settle_valid_q;
     logic   [   SET_WIDTH-1:0] pref_set_q;
     logic   [   SET_WIDTH-1:0] forced_set_q;
-    logic                      oldest_q;
+    logic   [REFRESH_SETS-1:0] free_q;
+    logic                      pending_q;
+    logic   [  LEFT_WIDTH-1:0] left_q;
     logic                      start_q;
+
+    // Classes of this cycle, from the deadline block below
+    logic                      forced;
+    logic                      aged;
+    logic                      ab_valid;
+    logic                      pb_valid;
+    class_e                    ab_class;
+    class_e                    pb_class;
 
     // -------------------------------------------------------------------------
     // Presented candidate
     // -------------------------------------------------------------------------
-    // The registered variants are selected by the rank state and mode of this
-    // cycle, because the timer's next state is not visible here. The start
+    // The variants are selected by the rank state and mode of this cycle,
+    // because the timer's next state is not visible here. The start
     // refresh after OPENING is a REFab in either mode, since the DRAM may
     // hold a partial round that the engine no longer knows.
     logic                      active;
@@ -125,8 +131,8 @@ module crn_refresh_seq
       running  = active || settling;
 
       if (active) begin
-        out_valid = per_bank ? pb_valid_q : ab_valid_q;
-        out_class = per_bank ? pb_class_q : ab_class_q;
+        out_valid = per_bank ? pb_valid : ab_valid;
+        out_class = per_bank ? pb_class : ab_class;
       end else begin
         out_valid = settling && settle_valid_q;
         out_class = CLASS_FORCED;
@@ -134,7 +140,7 @@ module crn_refresh_seq
 
       out_all_bank = !per_bank || start_q;
       out_forced   = out_valid && (out_class == CLASS_FORCED);
-      out_set      = ((out_class == CLASS_FORCED) || oldest_q) ? forced_set_q : pref_set_q;
+      out_set      = ((out_class == CLASS_FORCED) || aged) ? forced_set_q : pref_set_q;
       out_banks    = out_all_bank ? '1 : set_banks(out_set);
     end
 
@@ -171,7 +177,7 @@ module crn_refresh_seq
     logic [   SET_WIDTH-1:0] first_next;
     logic                    lock_next;
     logic                    start_next;
-    logic [     SET_WIDTH:0] sets_left;
+    logic [  LEFT_WIDTH-1:0] sets_left;
 
     always_comb begin
       idle       = (state == RANK_DISABLED) || (state == RANK_OPENING);
@@ -183,7 +189,7 @@ module crn_refresh_seq
 
       sets_left  = '0;
       for (int s = 0; s < REFRESH_SETS; s++) begin
-        sets_left = sets_left + (SET_WIDTH + 1)'(!round_next[s]);
+        sets_left = sets_left + LEFT_WIDTH'(!round_next[s]);
       end
     end
 
@@ -217,102 +223,80 @@ module crn_refresh_seq
     // -------------------------------------------------------------------------
     // Deadline classes
     // -------------------------------------------------------------------------
-    // Every threshold is evaluated for both values of the timer's earn bit,
-    // which arrives late, and the bit selects at the end. Below the due level
-    // a per-bank due REFsb waits for an open set with nothing pending, as a
-    // pull-in does, unless a set is old enough to take first.
-    logic signed [ SUM_WIDTH-1:0] owed_base;
-    logic signed [ SUM_WIDTH-1:0] force_level;
-    logic signed [ SUM_WIDTH-1:0] due_level;
-    logic signed [ SUM_WIDTH-1:0] pullin_floor;
-    logic        [   AGE_WIDTH:0] age_force;
-    logic        [   AGE_WIDTH:0] age_due;
-    logic signed [ SUM_WIDTH-1:0] owed_case;
-    logic signed [ SUM_WIDTH-1:0] left_term;
-    logic        [   AGE_WIDTH:0] age_case;
-
-    logic        [EARN_CASES-1:0] forced_case;
-    logic        [EARN_CASES-1:0] age_due_case;
-    logic        [EARN_CASES-1:0] ab_due_case;
-    logic        [EARN_CASES-1:0] pb_due_case;
-    logic        [EARN_CASES-1:0] ab_pull_case;
-    logic        [EARN_CASES-1:0] pb_pull_case;
-    logic        [EARN_CASES-1:0] settle_case;
+    // Classes are formed in the cycle that shows them, from the timer's balance
+    // and ages and the active set of that cycle, so a commit governs them from
+    // the cycle after its load. Only the pending and round terms are
+    // registered. Below the due level a per-bank due REFsb waits for an open
+    // set with nothing pending, as a pull-in does, unless a set is old enough
+    // to take first.
+    logic signed [SUM_WIDTH-1:0] owed_now;
+    logic signed [SUM_WIDTH-1:0] force_level;
+    logic signed [SUM_WIDTH-1:0] due_level;
+    logic signed [SUM_WIDTH-1:0] pullin_floor;
+    logic signed [SUM_WIDTH-1:0] left_term;
+    logic        [  AGE_WIDTH:0] age_force;
+    logic        [  AGE_WIDTH:0] age_due;
+    logic                        age_forced;
+    logic                        age_old;
+    logic                        ab_due;
+    logic                        pb_due;
+    logic                        ab_pull;
+    logic                        pb_pull;
+    logic                        settle;
 
     always_comb begin
+      owed_now     = SUM_WIDTH'(rank.owed[r]);
       force_level  = SUM_WIDTH'(force_cfg);
       pullin_floor = -(SUM_WIDTH'(pullin_cfg) * SUM_WIDTH'(SLOTS_PER_ROUND));
+      left_term    = SUM_WIDTH'(left_q);
       age_force    = (AGE_WIDTH + 1)'(force_cfg) + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
       age_due      = (AGE_WIDTH + 1)'(force_cfg);
-      left_term    = SUM_WIDTH'(sets_left);
 
       due_level    = force_level - SUM_WIDTH'(SLOTS_PER_ROUND);
       if (due_level < SUM_WIDTH'(1)) begin
         due_level = SUM_WIDTH'(1);
       end
 
-      case (state)
-        RANK_DISABLED: owed_base = '0;
-        RANK_OPENING:  owed_base = force_level;
-        default:       owed_base = SUM_WIDTH'(rank.owed[r]) - SUM_WIDTH'(ev_slots);
-      endcase
-
-      for (int e = 0; e < EARN_CASES; e++) begin
-        owed_case = owed_base + SUM_WIDTH'(e);
-
-        forced_case[e] = (owed_case >= force_level);
-        age_due_case[e] = 1'b0;
-        for (int s = 0; s < REFRESH_SETS; s++) begin
-          age_case = {1'b0, rank.age[r][s]} + (AGE_WIDTH + 1)'(e);
-          if (!ev_covers[s] && !idle && (age_case >= age_force)) begin
-            forced_case[e] = 1'b1;
-          end
-          if (!ev_covers[s] && !idle && (age_case >= age_due)) begin
-            age_due_case[e] = 1'b1;
-          end
+      age_forced = 1'b0;
+      age_old    = 1'b0;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        if ({1'b0, rank.age[r][s]} >= age_force) begin
+          age_forced = 1'b1;
         end
-
-        // An old set may not take the balance past the pull-in limit
-        if ((owed_case - left_term) < pullin_floor) begin
-          age_due_case[e] = 1'b0;
+        if ({1'b0, rank.age[r][s]} >= age_due) begin
+          age_old = 1'b1;
         end
+      end
 
-        ab_due_case[e] = (owed_case >= SUM_WIDTH'(SLOTS_PER_ROUND));
-        pb_due_case[e] = (owed_case >= due_level) || age_due_case[e]
-                      || ((owed_case >= SUM_WIDTH'(1)) && (|free_set));
-        ab_pull_case[e] = !(|rank_pending)
-                       && ((owed_case - SUM_WIDTH'(SLOTS_PER_ROUND)) >= pullin_floor);
-        pb_pull_case[e] = (|free_set) && ((owed_case - left_term) >= pullin_floor);
-        settle_case[e] = (owed_case > SUM_WIDTH'(0)) || (round_next != '0);
+      forced  = (owed_now >= force_level) || age_forced || start_q;
+
+      // An old set may not take the balance past the pull-in limit
+      aged    = age_old && ((owed_now - left_term) >= pullin_floor);
+      ab_due  = (owed_now >= SUM_WIDTH'(SLOTS_PER_ROUND));
+      pb_due  = (owed_now >= due_level) || aged || ((owed_now >= SUM_WIDTH'(1)) && (|free_q));
+      ab_pull = !pending_q && ((owed_now - SUM_WIDTH'(SLOTS_PER_ROUND)) >= pullin_floor);
+      pb_pull = (|free_q) && ((owed_now - left_term) >= pullin_floor);
+
+      ab_valid = forced || ab_due || ab_pull;
+      pb_valid = forced || pb_due || pb_pull;
+      if (forced) begin
+        ab_class = CLASS_FORCED;
+        pb_class = CLASS_FORCED;
+      end else begin
+        ab_class = ab_due ? CLASS_DUE : CLASS_PULLIN;
+        pb_class = pb_due ? CLASS_DUE : CLASS_PULLIN;
       end
     end
 
-    logic   forced;
-    logic   aged;
-    logic   ab_due;
-    logic   pb_due;
-    logic   ab_pull;
-    logic   pb_pull;
-    logic   settle;
-    class_e ab_class_next;
-    class_e pb_class_next;
+    // Work left for settling in the next cycle. The timer's earn bit arrives
+    // late, so it only selects between the two compares.
+    logic signed [SUM_WIDTH-1:0] owed_kept;
+    logic                        owed_left;
 
     always_comb begin
-      forced  = forced_case[rank.earn[r]] || start_next;
-      ab_due  = ab_due_case[rank.earn[r]];
-      pb_due  = pb_due_case[rank.earn[r]];
-      ab_pull = ab_pull_case[rank.earn[r]];
-      pb_pull = pb_pull_case[rank.earn[r]];
-      settle  = settle_case[rank.earn[r]] || start_next;
-      aged    = age_due_case[rank.earn[r]];
-
-      if (forced) begin
-        ab_class_next = CLASS_FORCED;
-        pb_class_next = CLASS_FORCED;
-      end else begin
-        ab_class_next = ab_due ? CLASS_DUE : CLASS_PULLIN;
-        pb_class_next = pb_due ? CLASS_DUE : CLASS_PULLIN;
-      end
+      owed_kept = SUM_WIDTH'(rank.owed[r]) - SUM_WIDTH'(ev_slots);
+      owed_left = rank.earn[r] ? (owed_kept >= SUM_WIDTH'(0)) : (owed_kept > SUM_WIDTH'(0));
+      settle    = owed_left || (round_next != '0) || start_next;
     end
 
     // -------------------------------------------------------------------------
@@ -323,27 +307,23 @@ module crn_refresh_seq
         round_q        <= '0;
         first_q        <= '0;
         lock_q         <= 1'b0;
-        ab_valid_q     <= 1'b0;
-        ab_class_q     <= CLASS_PULLIN;
-        pb_valid_q     <= 1'b0;
-        pb_class_q     <= CLASS_PULLIN;
         settle_valid_q <= 1'b0;
         pref_set_q     <= '0;
         forced_set_q   <= '0;
-        oldest_q       <= 1'b0;
+        free_q         <= '0;
+        pending_q      <= 1'b0;
+        left_q         <= LEFT_WIDTH'(REFRESH_SETS);
         start_q        <= 1'b0;
       end else begin
         round_q        <= round_next;
         first_q        <= first_next;
         lock_q         <= lock_next;
-        ab_valid_q     <= forced || ab_due || ab_pull;
-        ab_class_q     <= ab_class_next;
-        pb_valid_q     <= forced || pb_due || pb_pull;
-        pb_class_q     <= pb_class_next;
         settle_valid_q <= settle;
         pref_set_q     <= pref_set_next;
         forced_set_q   <= forced_set_next;
-        oldest_q       <= aged;
+        free_q         <= free_set;
+        pending_q      <= |rank_pending;
+        left_q         <= sets_left;
         start_q        <= start_next;
       end
     end

@@ -7,27 +7,28 @@ module crn_cmd_arbiter_sva
 #(
     parameter int SOURCES = 3 * NUM_RANKS
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   req_ready,
-    input logic                   req_valid,
-    input logic                   req_urgent,
-    input logic [            2:0] req_cmd,
-    input logic [ RANK_WIDTH-1:0] req_rank,
-    input logic [      BANKS-1:0] req_banks,
-    input logic [  ROW_WIDTH-1:0] req_row,
-    input logic                   hs,
-    input logic                   ev_valid,
-    input logic [            2:0] ev_cmd,
-    input logic [ RANK_WIDTH-1:0] ev_rank,
-    input logic [      BANKS-1:0] ev_banks,
-    input logic [  ROW_WIDTH-1:0] ev_row,
-    input logic [TOTAL_BANKS-1:0] window,
-    input logic [    SOURCES-1:0] held,
-    input logic [  NUM_RANKS-1:0] trk_en,
-    input cfg_t                   active       [NUM_RANKS],
-    input logic [  NUM_RANKS-1:0] commit_wanted,
-    input logic                   urgent_late
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          req_ready,
+    input logic                          req_valid,
+    input logic                          req_urgent,
+    input logic        [            2:0] req_cmd,
+    input logic        [ RANK_WIDTH-1:0] req_rank,
+    input logic        [      BANKS-1:0] req_banks,
+    input logic        [  ROW_WIDTH-1:0] req_row,
+    input logic                          hs,
+    input logic                          ev_valid,
+    input logic        [            2:0] ev_cmd,
+    input logic        [ RANK_WIDTH-1:0] ev_rank,
+    input logic        [      BANKS-1:0] ev_banks,
+    input logic        [  ROW_WIDTH-1:0] ev_row,
+    input logic        [TOTAL_BANKS-1:0] window,
+    input logic        [    SOURCES-1:0] held,
+    input logic        [  NUM_RANKS-1:0] trk_en,
+    input cfg_t                          active       [NUM_RANKS],
+    input logic        [  NUM_RANKS-1:0] commit_wanted,
+    input rank_state_e                   state        [NUM_RANKS],
+    input logic                          urgent_late
 );
 
   localparam int PAYLOAD_WIDTH = 3 + RANK_WIDTH + BANKS + ROW_WIDTH;
@@ -45,6 +46,10 @@ module crn_cmd_arbiter_sva
   // ---------------------------------------------------------------------------
   a_reset_idle :
   assert property (@(posedge clk) !rst_n |=> !req_valid && !ev_valid && !urgent_late && (held == '0));
+
+  // Also in the first cycle with rst_n low, before the registers clear
+  a_reset_port :
+  assert property (@(posedge clk) !rst_n |-> !req_valid);
 
   // ---------------------------------------------------------------------------
   // Windows
@@ -89,6 +94,14 @@ module crn_cmd_arbiter_sva
 
   a_event_only :
   assert property (@(posedge clk) disable iff (!rst_n) !hs |=> !ev_valid);
+
+  // ---------------------------------------------------------------------------
+  // Rank state
+  // ---------------------------------------------------------------------------
+  a_valid_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> (state[req_rank] == RANK_ACTIVE) || (state[req_rank] == RANK_SETTLING))
+  else $error("rank %0d: request shown in state %s", req_rank, state[req_rank].name());
 
   // ---------------------------------------------------------------------------
   // Sources
@@ -199,5 +212,6 @@ bind crn_cmd_arbiter crn_cmd_arbiter_sva u_crn_cmd_arbiter_sva (
     }),
     .active(cfg.active),
     .commit_wanted(cfg.commit_wanted),
+    .state(rank.state),
     .urgent_late(err.urgent_late)
 );

@@ -56,21 +56,15 @@ module crn_refresh_seq_sva
     int               owed_value;
     int               pullin_floor;
     logic             forced_due;
-    cfg_t             rank_cfg;
 
     logic             ev_refab;
     logic             start_q;
     logic             running_q;
     logic             aged;
-    logic             aged_q;
     logic [BANKS-1:0] pending_q;
-    int               post_owed;
     int               due_level;
-    int               post_owed_q;
-    int               due_level_q;
 
     always_comb begin
-      rank_cfg         = active[r];
       ev_mine          = ev_valid && (ev_rank == RANK_WIDTH'(r));
       presented_forced = cand_valid[r] && (cand_klass[r] == CLASS_FORCED);
       sets_left        = REFRESH_SETS - $countones(round_done[r]);
@@ -82,24 +76,17 @@ module crn_refresh_seq_sva
                   || (int'(age[r][s]) >= int'(active[r].force_level) + SLOTS_PER_ROUND);
       end
       ev_refab  = ev_mine && (ev_cmd == CMD_REFAB);
-      post_owed = owed_value + int'(earn[r]);
-      if (ev_mine && (ev_cmd == CMD_REFAB)) begin
-        post_owed = post_owed - SLOTS_PER_ROUND;
-      end else if (ev_mine && (ev_cmd == CMD_REFSB)) begin
-        post_owed = post_owed - 1;
-      end
       due_level = int'(active[r].force_level) - SLOTS_PER_ROUND;
       if (due_level < 1) begin
         due_level = 1;
       end
       aged = 1'b0;
       for (int s = 0; s < REFRESH_SETS; s++) begin
-        if (!(ev_refab || (ev_mine && (ev_cmd == CMD_REFSB) && (lowest_set(
-                ev_banks
-            ) == s))) && (int'(age[r][s]) + int'(earn[r]) >= int'(active[r].force_level))) begin
+        if (int'(age[r][s]) >= int'(active[r].force_level)) begin
           aged = 1'b1;
         end
       end
+      aged = aged && (owed_value - sets_left >= pullin_floor);
     end
 
     // Start refresh owed from OPENING until a REFab of the rank is counted
@@ -113,10 +100,7 @@ module crn_refresh_seq_sva
                     && ((state[r] == RANK_ACTIVE) || (state[r] == RANK_SETTLING)));
         running_q <= (state[r] == RANK_ACTIVE) || (state[r] == RANK_SETTLING);
       end
-      post_owed_q <= post_owed;
-      due_level_q <= due_level;
-      pending_q   <= pending[r*BANKS+:BANKS];
-      aged_q      <= aged;
+      pending_q <= pending[r*BANKS+:BANKS];
     end
 
     // -------------------------------------------------------------------------
@@ -143,8 +127,8 @@ module crn_refresh_seq_sva
     // open set is taken
     a_due_free :
     assert property (cand_valid[r] && (cand_klass[r] == CLASS_DUE) && active[r].ref_per_bank
-                     && (state[r] == RANK_ACTIVE) && running_q && (post_owed_q < due_level_q)
-                     && !aged_q |-> (pending_q & cand_banks[r]) == '0)
+                     && (state[r] == RANK_ACTIVE) && running_q && (owed_value < due_level)
+                     && !aged |-> (pending_q & cand_banks[r]) == '0)
     else $error("rank %0d: due REFsb below the due level to a set with pending banks", r);
 
     // -------------------------------------------------------------------------
@@ -201,15 +185,14 @@ module crn_refresh_seq_sva
     else $error("rank %0d: pull-in at owed %0d breaks the pull-in limit", r, owed_value);
 
     a_forced_class :
-    assert property ((state[r] == RANK_ACTIVE) && $stable(
-        rank_cfg
-    ) |-> presented_forced == (forced_due || start_q))
+    assert property ((state[r] == RANK_ACTIVE) |-> presented_forced == (forced_due || start_q))
     else $error("rank %0d: forced %0b, expected %0b", r, presented_forced, forced_due);
 
+    // A commit that clears REF_PER_BANK makes the forced refresh a REFab
     a_forced_locked :
     assert property (presented_forced && active[r].ref_per_bank && !ev_mine
                      |=> !(cand_valid[r] && (cand_klass[r] == CLASS_FORCED))
-                         || (cand_banks[r] == $past(
+                         || !active[r].ref_per_bank || (cand_banks[r] == $past(
         cand_banks[r]
     )));
 
