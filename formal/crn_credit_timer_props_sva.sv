@@ -41,22 +41,46 @@ module crn_credit_timer_props_sva
     return runs(state) || (state == RANK_SELF_REFRESH);
   endfunction
 
-  logic [WIDE-1:0] step;
-  logic [WIDE-1:0] phase_sum;
-  logic [WIDE-1:0] phase_paid;
-  int              owed_sum;
-  logic            late_seen_q;
+  logic [        WIDE-1:0] step;
+  logic [        WIDE-1:0] phase_sum;
+  logic [        WIDE-1:0] phase_paid;
+  int                      owed_sum;
+  int                      owed_prev_q;
+  logic                    over;
+  logic                    high_excused;
+  logic                    high_excused_q;
+  logic                    low_excused;
+  logic                    low_excused_q;
+  logic [ROUNDS_WIDTH-1:0] postpone_prev_q;
+  logic [ROUNDS_WIDTH-1:0] pullin_prev_q;
 
   assign step       = rate_2x ? WIDE'(8 << FRAC_BITS) : WIDE'(4 << FRAC_BITS);
   assign phase_sum  = WIDE'(acc_q) + step;
   assign phase_paid = phase_sum - (earn ? WIDE'(trefi) : '0);
   assign owed_sum   = int'(owed_q) + int'(earn) - int'(ev_slots);
 
+  // A commit may lower POSTPONE_MAX below the balance or raise the pull-in
+  // floor above it, and a broken urgent rule raises LATE_REFRESH. Each excuse
+  // lasts until the rank is back within its limits.
+  always_comb begin
+    over = int'(owed_q) > 4 * int'(postpone_max);
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      over = over || (int'(age[s]) > 4 * (int'(postpone_max) + 1));
+    end
+    high_excused = high_excused_q || (postpone_max < postpone_prev_q) || late;
+    low_excused  = low_excused_q || (pullin_max < pullin_prev_q);
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || (state_q == RANK_DISABLED)) begin
-      late_seen_q <= 1'b0;
-    end else if (late) begin
-      late_seen_q <= 1'b1;
+    owed_prev_q     <= int'(owed_q);
+    postpone_prev_q <= postpone_max;
+    pullin_prev_q   <= pullin_max;
+    if (!rst_n) begin
+      high_excused_q <= 1'b0;
+      low_excused_q  <= 1'b0;
+    end else begin
+      high_excused_q <= high_excused && over;
+      low_excused_q  <= low_excused && (int'(owed_q) < -4 * int'(pullin_max));
     end
   end
 
@@ -106,8 +130,8 @@ module crn_credit_timer_props_sva
   p_owed_bounded :
   assert property (serves(
       state_q
-  ) && !late_seen_q && !late |-> (int'(owed_q) <= 4 * int'(postpone_max)) &&
-      (int'(owed_q) >= -4 * int'(pullin_max)));
+  ) |-> ((int'(owed_q) <= 4 * int'(postpone_max)) || high_excused) &&
+      ((int'(owed_q) >= -4 * int'(pullin_max)) || (low_excused && (int'(owed_q) >= owed_prev_q))));
 
   // Set ages within the gap limit, in every refresh mode and across
   // self-refresh
@@ -115,7 +139,7 @@ module crn_credit_timer_props_sva
     p_age_gap :
     assert property (serves(
         state_q
-    ) && !late_seen_q && !late |-> int'(age[s]) <= 4 * (int'(postpone_max) + 1));
+    ) && !high_excused |-> int'(age[s]) <= 4 * (int'(postpone_max) + 1));
   end
 
 endmodule

@@ -327,10 +327,6 @@ module crn_regs
   // picks the result, to keep the range checks off the read mux path. Each
   // check reads only its own fields of the word.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic trefi_legal(input word_t w);
-    return w[TREFI_WIDTH-1:0] >= TREFI_MIN;
-  endfunction
-
   function automatic logic window_legal(input word_t w);
     return w[WINDOW_WIDTH-1:0] >= WINDOW_MIN;
   endfunction
@@ -351,6 +347,7 @@ module crn_regs
     force_limit = {postpone, 2'b00} - (FORCE_WIDTH + 1)'(SLOTS_PER_ROUND);
     return (postpone >= ROUNDS_WIDTH'(POSTPONE_MAX_MIN))
         && (postpone <= ROUNDS_WIDTH'(POSTPONE_MAX_MAX))
+        && (pullin != '0)
         && (pullin <= ROUNDS_WIDTH'(PULLIN_MAX_MAX))
         && (force_level != '0)
         && ((FORCE_WIDTH + 1)'(force_level) <= force_limit);
@@ -384,17 +381,88 @@ module crn_regs
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ---------------------------------------------------------------------------
+  // Refresh rule
+  // ---------------------------------------------------------------------------
+  // Half of TREFI in whole cycles, less the urgent budget, must hold every
+  // window, and in per-bank mode four REFsb windows less three more budgets.
+  // Each window gets its own compare, so no max or adder sits on the path.
+  localparam int URGENT_BUDGET = 2 * NUM_RANKS * T_URGENT_MAX;
+  localparam int HALF_WIDTH = TREFI_WIDTH - FRAC_BITS - 1;
+
+  typedef logic [HALF_WIDTH:0] spare_t;
+
+  // The timer earns at most one slot per cycle only from TREFI_MIN up
+  if (((int'(WINDOW_MIN) + URGENT_BUDGET) << (FRAC_BITS + 1)) < int'(TREFI_MIN)) begin : g_floor
+    $error("refresh rule admits TREFI below TREFI_MIN");
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic refresh_rule(input cfg_t c);
+    spare_t half;
+    spare_t spare_ab;
+    spare_t spare_pb;
+    half     = spare_t'(c.trefi[TREFI_WIDTH-1:FRAC_BITS+1]);
+    spare_ab = half - spare_t'(URGENT_BUDGET);
+    spare_pb = half - spare_t'(SLOTS_PER_ROUND * URGENT_BUDGET);
+    return !spare_ab[HALF_WIDTH]
+        && (spare_ab >= spare_t'(c.trfc_ab))
+        && (spare_ab >= spare_t'(c.trfm_ab))
+        && (spare_ab >= spare_t'(c.trfm_sb))
+        && (spare_ab >= spare_t'(c.tvrr))
+        && (!c.ref_per_bank
+        || (!spare_pb[HALF_WIDTH] && (spare_pb >= spare_t'({c.trfc_sb, 2'b00}))));
+  endfunction
+
+  // Shadow set as it would be after a write of each register
+  cfg_t  after_trefi;
+  cfg_t  after_trfc;
+  cfg_t  after_trfm;
+  cfg_t  after_tvrr;
+  cfg_t  after_mode;
+  word_t merged_trefi;
+  word_t merged_trfc;
+  word_t merged_trfm;
+  word_t merged_tvrr;
+  word_t merged_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    merged_trefi = merge(word_trefi, pwdata, strobe_mask);
+    merged_trfc = merge(word_trfc, pwdata, strobe_mask);
+    merged_trfm = merge(word_trfm, pwdata, strobe_mask);
+    merged_tvrr = merge(word_tvrr, pwdata, strobe_mask);
+    merged_mode = merge(word_mode, pwdata, strobe_mask);
+
+    after_trefi = shadow_q;
+    after_trefi.trefi = merged_trefi[TREFI_WIDTH-1:0];
+
+    after_trfc = shadow_q;
+    after_trfc.trfc_ab = merged_trfc[WINDOW_WIDTH-1:0];
+    after_trfc.trfc_sb = merged_trfc[HIGH_FIELD_LSB+:WINDOW_WIDTH];
+
+    after_trfm = shadow_q;
+    after_trfm.trfm_ab = merged_trfm[WINDOW_WIDTH-1:0];
+    after_trfm.trfm_sb = merged_trfm[HIGH_FIELD_LSB+:WINDOW_WIDTH];
+
+    after_tvrr = shadow_q;
+    after_tvrr.tvrr = merged_tvrr[WINDOW_WIDTH-1:0];
+
+    after_mode = shadow_q;
+    after_mode.ref_per_bank = merged_mode[MODE_REF_PER_BANK_LSB];
+  end
+
   logic [NUM_SELS-1:0] sel_legal;
   logic                legal;
 
   always_comb begin
     sel_legal              = '1;
-    sel_legal[SEL_TREFI]   = trefi_legal(merge(word_trefi, pwdata, strobe_mask));
-    sel_legal[SEL_TRFC]    = windows_legal(merge(word_trfc, pwdata, strobe_mask));
-    sel_legal[SEL_TRFM]    = windows_legal(merge(word_trfm, pwdata, strobe_mask));
-    sel_legal[SEL_TVRR]    = window_legal(merge(word_tvrr, pwdata, strobe_mask));
+    sel_legal[SEL_TREFI]   = refresh_rule(after_trefi);
+    sel_legal[SEL_TRFC]    = windows_legal(merged_trfc) && refresh_rule(after_trfc);
+    sel_legal[SEL_TRFM]    = windows_legal(merged_trfm) && refresh_rule(after_trfm);
+    sel_legal[SEL_TVRR]    = window_legal(merged_tvrr) && refresh_rule(after_tvrr);
     sel_legal[SEL_CREDIT]  = credit_legal(merge(word_credit, pwdata, strobe_mask));
-    sel_legal[SEL_MODE]    = mode_legal(merge(word_mode, pwdata, strobe_mask));
+    sel_legal[SEL_MODE]    = mode_legal(merged_mode) && refresh_rule(after_mode);
     sel_legal[SEL_RAA_TH]  = raa_th_legal(merge(word_raa_th, pwdata, strobe_mask));
     sel_legal[SEL_TRK_CFG] = trk_cfg_legal(merge(word_trk_cfg, pwdata, strobe_mask));
     sel_legal[SEL_ROW_MAX] = row_max_legal(merge(word_row_max, pwdata, strobe_mask));

@@ -199,12 +199,14 @@
  * -----------------------------------------------------------------------------
  * A write that takes a field outside its range is refused with PSLVERR. Also
  * refused: FORCE_LEVEL above 4 * POSTPONE_MAX - 4, RAA_MMT not above RAA_IMT,
- * RFM_ALL_BANK with REF_PER_BANK, and TRK_EN in the base build.
+ * RFM_ALL_BANK with REF_PER_BANK, TRK_EN in the base build, and a write of
+ * TREFI, TRFC, TRFM, TVRR or MODE that leaves the shadow set below the refresh
+ * rule. Lower the windows before TREFI, and raise TREFI before the windows.
  */
-#define CRN_TREFI_MIN                         0x008000u
 #define CRN_WINDOW_MIN                        2u
 #define CRN_POSTPONE_MAX_MIN                  2u
 #define CRN_POSTPONE_MAX_MAX                  4u
+#define CRN_PULLIN_MAX_MIN                    1u
 #define CRN_PULLIN_MAX_MAX                    4u
 #define CRN_FORCE_LEVEL_MIN                   1u
 #define CRN_FORCE_LEVEL_MAX(postpone)         (4u * (unsigned)(postpone) - 4u)
@@ -214,6 +216,13 @@
 #define CRN_BLAST_RADIUS_MAX                  4u
 #define CRN_TRK_GAP_MAX                       255u
 #define CRN_ROW_MAX_MIN                       1u
+
+/* Refresh rule: lowest TREFI for the largest of TRFC_AB, TRFM_AB, TRFM_SB and
+ * TVRR, and in per-bank mode also for TRFC_SB */
+#define CRN_URGENT_BUDGET                     384u
+#define CRN_TREFI_MIN_WINDOW(window)          (512u * ((unsigned)(window) + 384u))
+#define CRN_TREFI_MIN_PER_BANK(trfc_sb)       (512u * (4u * (unsigned)(trfc_sb) + 1536u))
+#define CRN_TREFI_MIN                         CRN_TREFI_MIN_WINDOW(CRN_WINDOW_MIN)
 
 /* TREFI fractional bits */
 #define CRN_TREFI_FRAC_BITS                   8u

@@ -27,9 +27,6 @@ module crn_credit_timer_sva
     input logic                           late
 );
 
-  localparam int OWED_TOP = (1 << (OWED_WIDTH - 1)) - 1;
-  localparam int OWED_BOTTOM = -(1 << (OWED_WIDTH - 1));
-
   default clocking cb @(posedge clk);
   endclocking
 
@@ -62,8 +59,16 @@ module crn_credit_timer_sva
   logic keeps;
   logic opening_done;
   int ledger_q;
-  logic late_seen_q;
-  logic trefi_moved_q;
+  int owed_prev_q;
+  logic [TREFI_WIDTH-1:0] trefi_prev_q;
+  logic [ROUNDS_WIDTH-1:0] postpone_prev_q;
+  logic [ROUNDS_WIDTH-1:0] pullin_prev_q;
+  logic lowered_q;
+  logic high_excused_q;
+  logic low_excused_q;
+  logic lowered;
+  logic high_excused;
+  logic low_excused;
   int open_cycles_q;
   int open_target_q;
   int owed_value;
@@ -88,16 +93,33 @@ module crn_credit_timer_sva
     for (int s = 0; s < REFRESH_SETS; s++) begin
       over = over || (int'(age_q[s]) > gap_limit);
     end
+
+    // A commit may lower TREFI below the accumulator, POSTPONE_MAX below the
+    // balance or PULLIN_MAX above it, and a scheduler that breaks the urgent
+    // rule raises LATE_REFRESH. Each excuse lasts until the rank is back
+    // within its limits.
+    lowered      = lowered_q || (trefi < trefi_prev_q);
+    high_excused = high_excused_q || (postpone_max < postpone_prev_q) || late;
+    low_excused  = low_excused_q || (pullin_max < pullin_prev_q);
+  end
+
+  // Previous values, also through reset
+  always_ff @(posedge clk) begin
+    owed_prev_q     <= owed_value;
+    trefi_prev_q    <= trefi;
+    postpone_prev_q <= postpone_max;
+    pullin_prev_q   <= pullin_max;
   end
 
   // Ledger of earned and accounted slots since the rank left OPENING
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ledger_q      <= 0;
-      late_seen_q   <= 1'b0;
-      trefi_moved_q <= 1'b0;
-      open_cycles_q <= 0;
-      open_target_q <= 0;
+      ledger_q       <= 0;
+      lowered_q      <= 1'b0;
+      high_excused_q <= 1'b0;
+      low_excused_q  <= 1'b0;
+      open_cycles_q  <= 0;
+      open_target_q  <= 0;
     end else begin
       if (opening_done) begin
         ledger_q <= int'(force_level);
@@ -107,17 +129,9 @@ module crn_credit_timer_sva
         ledger_q <= 0;
       end
 
-      if (state_q == RANK_DISABLED) begin
-        late_seen_q <= 1'b0;
-      end else if (late) begin
-        late_seen_q <= 1'b1;
-      end
-
-      if (opening_done || (state_q == RANK_DISABLED)) begin
-        trefi_moved_q <= 1'b0;
-      end else if (trefi != $past(trefi)) begin
-        trefi_moved_q <= 1'b1;
-      end
+      lowered_q      <= lowered && (acc_q >= trefi);
+      high_excused_q <= high_excused && over;
+      low_excused_q  <= low_excused && (owed_value < owed_low);
 
       if ((state_next == RANK_OPENING) && (state_q != RANK_OPENING)) begin
         open_cycles_q <= 1;
@@ -132,16 +146,25 @@ module crn_credit_timer_sva
   // Credit conserved and bounded
   // ---------------------------------------------------------------------------
   a_owed_ledger :
-  assert property (in_service(
-      state_q
-  ) && (ledger_q <= OWED_TOP) && (ledger_q >= OWED_BOTTOM) |-> owed_value == ledger_q)
+  assert property (in_service(state_q) |-> owed_value == ledger_q)
   else $error("rank %0d: owed %0d differs from ledger %0d", RANK, owed_value, ledger_q);
 
+  // Above a lowered limit the balance waits for the forced refresh, and below
+  // a raised floor it only climbs, because no pull-in is allowed there
   a_owed_bounded :
   assert property (in_service(
       state_q
-  ) && !late_seen_q && !late |-> (owed_value <= owed_high) && (owed_value >= owed_low))
-  else $error("rank %0d: owed %0d outside [%0d, %0d]", RANK, owed_value, owed_low, owed_high);
+  ) |-> ((owed_value <= owed_high) || high_excused) &&
+      ((owed_value >= owed_low) || (low_excused && (owed_value >= owed_prev_q))))
+  else
+    $error(
+        "rank %0d: owed %0d outside [%0d, %0d], previous %0d",
+        RANK,
+        owed_value,
+        owed_low,
+        owed_high,
+        owed_prev_q
+    );
 
   a_owed_idle :
   assert property ((state_q == RANK_DISABLED) || (state_q == RANK_OPENING) |-> owed_q == '0);
@@ -150,8 +173,12 @@ module crn_credit_timer_sva
   // At most one slot per cycle
   // ---------------------------------------------------------------------------
   a_phase_below_interval :
-  assert property (running && !trefi_moved_q |-> acc_q < trefi)
+  assert property (running && !lowered |-> acc_q < trefi)
   else $error("rank %0d: accumulator %0h at or above TREFI %0h", RANK, acc_q, trefi);
+
+  a_phase_catch_up :
+  assert property (running && (acc_q >= trefi) |-> earn)
+  else $error("rank %0d: accumulator %0h above TREFI %0h earns nothing", RANK, acc_q, trefi);
 
   a_no_earn_idle :
   assert property (!running |-> !earn);

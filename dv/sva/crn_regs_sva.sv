@@ -104,13 +104,26 @@ module crn_regs_sva
   // ---------------------------------------------------------------------------
   // Legal configuration
   // ---------------------------------------------------------------------------
+  // Refresh rule in the arithmetic of the interface specification, section 8.3
+  function automatic logic refresh_rule(input cfg_t c);
+    int widest;
+    widest = int'(c.trfc_ab);
+    if (int'(c.trfm_ab) > widest) widest = int'(c.trfm_ab);
+    if (int'(c.trfm_sb) > widest) widest = int'(c.trfm_sb);
+    if (int'(c.tvrr) > widest) widest = int'(c.tvrr);
+    return (int'(c.trefi) >= 512 * (widest + 384))
+        && (!c.ref_per_bank || (int'(c.trefi) >= 512 * (4 * int'(c.trfc_sb) + 1536)));
+  endfunction
+
   function automatic logic cfg_legal(input cfg_t c);
     return (c.trefi >= TREFI_MIN)
+        && refresh_rule(c)
         && (c.trfc_ab >= WINDOW_MIN) && (c.trfc_sb >= WINDOW_MIN)
         && (c.trfm_ab >= WINDOW_MIN) && (c.trfm_sb >= WINDOW_MIN)
         && (c.tvrr >= WINDOW_MIN)
         && (int'(c.postpone_max) >= POSTPONE_MAX_MIN)
         && (int'(c.postpone_max) <= POSTPONE_MAX_MAX)
+        && (int'(c.pullin_max) >= 1)
         && (int'(c.pullin_max) <= PULLIN_MAX_MAX)
         && (int'(c.force_level) >= 1)
         && (int'(c.force_level) <= 4 * int'(c.postpone_max) - 4)

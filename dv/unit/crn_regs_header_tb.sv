@@ -109,14 +109,14 @@ module crn_regs_header_tb;
     add_field("RANK_EN", "EN", 0, 4, 0, 0, 15, 0);
     add_field("IRQ_EN", "EN", 0, 6, 0, 0, 63, 0);
     add_field("ERR_STATUS", "ERR", 0, 6, 0, 0, 63, 0);
-    add_field("TREFI", "TREFI", 0, 24, 'h0EA000, 'h008000, 'hFFFFFF, 0);
+    add_field("TREFI", "TREFI", 0, 24, 'h0EA000, 'h030400, 'hFFFFFF, 0);
     add_field("TRFC", "TRFC_AB", 0, 10, 168, 2, 1023, 0);
     add_field("TRFC", "TRFC_SB", 16, 10, 63, 2, 1023, 0);
     add_field("TRFM", "TRFM_AB", 0, 10, 168, 2, 1023, 0);
     add_field("TRFM", "TRFM_SB", 16, 10, 63, 2, 1023, 0);
     add_field("TVRR", "TVRR", 0, 10, 23, 2, 1023, 0);
     add_field("CREDIT", "POSTPONE_MAX", 0, 3, 4, 2, 4, 0);
-    add_field("CREDIT", "PULLIN_MAX", 4, 3, 4, 0, 4, 0);
+    add_field("CREDIT", "PULLIN_MAX", 4, 3, 4, 1, 4, 0);
     add_field("CREDIT", "FORCE_LEVEL", 8, 5, 12, 1, 12, 0);
     add_field("MODE", "REF_PER_BANK", 0, 1, 0, 0, 1, 0);
     add_field("MODE", "RFM_ALL_BANK", 1, 1, 0, 0, 1, 0);
@@ -357,6 +357,29 @@ module crn_regs_header_tb;
     endcase
   endfunction
 
+  // Refresh rule of section 8.3 on the shadow words, one of them replaced
+  function automatic bit refresh_rule(string base, logic [31:0] word);
+    logic   [31:0] w       [string];
+    longint        trefi;
+    longint        widest;
+    longint        trfc_sb;
+    w = model;
+    w[base] = word;
+    trefi = get_field("TREFI", "TREFI", w["TREFI"]);
+    widest = get_field("TRFC", "TRFC_AB", w["TRFC"]);
+    if (get_field("TRFM", "TRFM_AB", w["TRFM"]) > widest)
+      widest = get_field("TRFM", "TRFM_AB", w["TRFM"]);
+    if (get_field("TRFM", "TRFM_SB", w["TRFM"]) > widest)
+      widest = get_field("TRFM", "TRFM_SB", w["TRFM"]);
+    if (get_field("TVRR", "TVRR", w["TVRR"]) > widest)
+      widest = get_field("TVRR", "TVRR", w["TVRR"]);
+    trfc_sb = get_field("TRFC", "TRFC_SB", w["TRFC"]);
+    if (trefi < 512 * (widest + 384)) return 1'b0;
+    if (get_field("MODE", "REF_PER_BANK", w["MODE"]) == 1 && trefi < 512 * (4 * trfc_sb + 1536))
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Legal range of a merged shadow word, section 8.3
   function automatic bit shadow_legal(string base, logic [31:0] word);
     bit ok = 1'b1;
@@ -387,6 +410,8 @@ module crn_regs_header_tb;
         ok = 1'b0;
       end
     end
+    if (base inside {"TREFI", "TRFC", "TRFM", "TVRR", "MODE"} && !refresh_rule(base, word))
+      ok = 1'b0;
     return ok;
   endfunction
 
@@ -543,6 +568,8 @@ module crn_regs_header_tb;
     return value;
   endfunction
 
+  int rule_windows[3] = '{2, 168, 1023};
+
   task automatic test_header();
     foreach (regs[i]) begin
       string  base = regs[i].base;
@@ -582,8 +609,19 @@ module crn_regs_header_tb;
               "CREDIT", "POSTPONE_MAX")].low);
     expect_eq("CRN_POSTPONE_MAX_MAX", header("CRN_POSTPONE_MAX_MAX"), fields[field_index(
               "CREDIT", "POSTPONE_MAX")].high);
+    expect_eq("CRN_PULLIN_MAX_MIN", header("CRN_PULLIN_MAX_MIN"), fields[field_index(
+              "CREDIT", "PULLIN_MAX")].low);
     expect_eq("CRN_PULLIN_MAX_MAX", header("CRN_PULLIN_MAX_MAX"), fields[field_index(
               "CREDIT", "PULLIN_MAX")].high);
+    expect_eq("CRN_URGENT_BUDGET", header("CRN_URGENT_BUDGET"), 2 * 4 * 48);
+    foreach (rule_windows[k]) begin
+      expect_eq($sformatf("CRN_TREFI_MIN_WINDOW(%0d)", rule_windows[k]), header(
+                $sformatf("CRN_TREFI_MIN_WINDOW(%0d)", rule_windows[k])),
+                512 * (rule_windows[k] + 384));
+      expect_eq($sformatf("CRN_TREFI_MIN_PER_BANK(%0d)", rule_windows[k]), header(
+                $sformatf("CRN_TREFI_MIN_PER_BANK(%0d)", rule_windows[k])),
+                512 * (4 * rule_windows[k] + 1536));
+    end
     expect_eq("CRN_FORCE_LEVEL_MIN", header("CRN_FORCE_LEVEL_MIN"), fields[field_index(
               "CREDIT", "FORCE_LEVEL")].low);
     for (int p = 2; p <= 4; p++) begin
@@ -707,7 +745,7 @@ module crn_regs_header_tb;
     int waits;
 
     // Master holds its transfer through reset: it completes after reset
-    write_expect("TREFI", 32'h0001_2345, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h0012_3456, 4'b1111, 1'b1);
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -806,6 +844,11 @@ module crn_regs_header_tb;
           word = set_field(base, "RAA_IMT", word, 1);
         end
         if (base == "MODE") word = set_field(base, "REF_PER_BANK", word, 0);
+        if (base == "TREFI" && v == 0) begin
+          write_expect("TRFC", 32'h0002_0002, 4'b1111, 1'b1);
+          write_expect("TRFM", 32'h0002_0002, 4'b1111, 1'b1);
+          write_expect("TVRR", 32'h0000_0002, 4'b1111, 1'b1);
+        end
         // Unlisted bits are written as ones and must read back as zero
         write_expect(base, word | ~base_mask(base), 4'b1111, 1'b1);
         read_expect(base);
@@ -915,11 +958,11 @@ module crn_regs_header_tb;
       read_expect("CREDIT");
     end
     // Merged value: lowering POSTPONE_MAX alone under a high FORCE_LEVEL
-    write_expect("CREDIT", 32'h0000_0C04, 4'b1111, 1'b1);
-    write_expect("CREDIT", 32'h0000_0002, 4'b0001, 1'b0);
-    write_expect("CREDIT", 32'h0000_0003, 4'b0001, 1'b0);
+    write_expect("CREDIT", 32'h0000_0C14, 4'b1111, 1'b1);
+    write_expect("CREDIT", 32'h0000_0012, 4'b0001, 1'b0);
+    write_expect("CREDIT", 32'h0000_0013, 4'b0001, 1'b0);
     read_expect("CREDIT");
-    write_expect("CREDIT", 32'h0000_0402, 4'b1111, 1'b1);
+    write_expect("CREDIT", 32'h0000_0412, 4'b1111, 1'b1);
     write_expect("CREDIT", 32'h0000_0500, 4'b0010, 1'b0);
     write_expect("CREDIT", 32'h0000_0400, 4'b0010, 1'b1);
     write_expect("CREDIT", 32'h0000_0033, 4'b0001, 1'b1);
@@ -952,6 +995,89 @@ module crn_regs_header_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PULLIN_MAX floor and the refresh rule
+  // ---------------------------------------------------------------------------
+  task automatic test_refresh_rule();
+    // PULLIN_MAX 0 with every legal POSTPONE_MAX and FORCE_LEVEL
+    write_expect("CREDIT", 32'h0000_0C04, 4'b1111, 1'b0);
+    for (int p = 2; p <= 4; p++) begin
+      for (int f = 1; f <= 4 * p - 4; f++) begin
+        write_expect("CREDIT", 32'(f << 8 | p), 4'b1111, 1'b0);
+        write_expect("CREDIT", 32'(f << 8 | 1 << 4 | p), 4'b1111, 1'b1);
+      end
+    end
+    write_expect("CREDIT", 32'h0000_0004, 4'b0001, 1'b0);
+    write_expect("CREDIT", 32'h0000_0044, 4'b0001, 1'b1);
+    read_expect("CREDIT");
+
+    // TREFI 128.0 with TRFC_AB 750 in either order
+    write_expect("TRFC", 32'h003F_02EE, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h0000_8000, 4'b1111, 1'b0);
+    write_expect("TRFC", 32'h003F_00A8, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h0000_8000, 4'b1111, 1'b0);
+    write_expect("TRFC", 32'h003F_00A2, 4'b1111, 1'b1);
+    write_expect("TRFM", 32'h0002_0002, 4'b1111, 1'b1);
+    write_expect("TVRR", 32'h0000_0002, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h003F_0002, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h0000_8000, 4'b1111, 1'b0);
+    write_expect("TREFI", 32'h0003_03FF, 4'b1111, 1'b0);
+    write_expect("TREFI", 32'h0003_0400, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h02EE_0002, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h003F_02EE, 4'b1111, 1'b0);
+    read_expect("TREFI");
+    read_expect("TRFC");
+
+    // All-bank edge with the reset windows, one window at a time
+    write_expect("TREFI", 32'h000E_A000, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h003F_00A8, 4'b1111, 1'b1);
+    write_expect("TRFM", 32'h003F_00A8, 4'b1111, 1'b1);
+    write_expect("TVRR", 32'h0000_0017, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h0004_4FFF, 4'b1111, 1'b0);
+    write_expect("TREFI", 32'h0004_5000, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h003F_00A9, 4'b1111, 1'b0);
+    write_expect("TRFM", 32'h003F_00A9, 4'b1111, 1'b0);
+    write_expect("TRFM", 32'h00A9_0000, 4'b0100, 1'b0);
+    write_expect("TVRR", 32'h0000_00A9, 4'b1111, 1'b0);
+    write_expect("TRFC", 32'h03FF_00A8, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h003F_00A8, 4'b1111, 1'b1);
+    write_expect("TRFM", 32'h0002_00A8, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h003F_0002, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h0004_4FFF, 4'b1111, 1'b0);
+    write_expect("TRFM", 32'h0002_0002, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h0002_0000, 4'b0100, 1'b0);
+    write_expect("TREFI", 32'h0003_2DFF, 4'b1111, 1'b0);
+    write_expect("TREFI", 32'h0003_2E00, 4'b1111, 1'b1);
+    read_expect("TREFI");
+    write_expect("TVRR", 32'h0000_0018, 4'b1111, 1'b0);
+    write_expect("TVRR", 32'h0000_0017, 4'b1111, 1'b1);
+
+    // Per-bank edge: the mode write and TRFC_SB against TREFI
+    write_expect("TREFI", 32'h000E_A000, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h003F_00A8, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h000D_F7FF, 4'b1111, 1'b1);
+    write_expect("MODE", 32'h0000_0001, 4'b1111, 1'b0);
+    write_expect("TREFI", 32'h000D_F800, 4'b1111, 1'b1);
+    write_expect("MODE", 32'h0000_0001, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h000D_F7FF, 4'b1111, 1'b0);
+    write_expect("TREFI", 32'h000C_0000, 4'b0100, 1'b0);
+    write_expect("TRFC", 32'h0040_00A8, 4'b1111, 1'b0);
+    write_expect("TRFC", 32'h003E_00A8, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h0000_EF00, 4'b0010, 1'b0);
+    write_expect("TREFI", 32'h000D_F000, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h003F_00A8, 4'b1111, 1'b0);
+    write_expect("MODE", 32'h0000_0000, 4'b1111, 1'b1);
+    write_expect("TRFC", 32'h03FF_00A8, 4'b1111, 1'b1);
+    write_expect("MODE", 32'h0000_0001, 4'b1111, 1'b0);
+    read_expect("TREFI");
+    read_expect("TRFC");
+    read_expect("MODE");
+
+    check_all("after refresh rule");
+    for (int r = 0; r < NUM_RANKS; r++) check_active("after refresh rule", r);
+    reset_dut(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Commit
   // ---------------------------------------------------------------------------
   task automatic test_commit();
@@ -970,7 +1096,7 @@ module crn_regs_header_tb;
     write_expect("RANK_EN", 32'h0000_000B, 4'b1111, 1'b1);
 
     old_cfg = expected_cfg();
-    write_expect("TREFI", 32'h0000_9000, 4'b1111, 1'b1);
+    write_expect("TREFI", 32'h000F_0000, 4'b1111, 1'b1);
     write_expect("RAA_TH", 32'h0100_0020, 4'b1111, 1'b1);
     new_cfg = expected_cfg();
 
@@ -1338,6 +1464,7 @@ module crn_regs_header_tb;
     test_unmapped();
     test_read_only();
     test_illegal_ranges();
+    test_refresh_rule();
     test_commit();
     test_errors();
     test_status_and_counters();
