@@ -18,9 +18,9 @@ valid/ready port. The scheduler, command encoder, PHY, power manager and DRAM
 are outside the block.
 
 The block has one clock (``clk``, 480 MHz) and one synchronous active-low
-reset (``rst_n``). APB4 runs on the same clock and reset. The only
-asynchronous inputs are the self-refresh requests, which pass through a
-two-flop synchronizer.
+reset (``rst_n``). APB4 runs on the same clock and reset. ``sr_req`` comes
+from the power manager on ``clk`` and passes a two-flop synchronizer (the two
+cycles of section 7.3).
 
 Two builds are made from the top module ``crn_rfm_engine`` through the
 parameter ``TRACKER_EN``. The base build (0) has refresh and RFM accounting.
@@ -74,14 +74,13 @@ SLOTS_PER_ROUND               4        credit slots in one refresh round
 
 "Cycle *t*" is the clock period whose closing rising edge samples the inputs
 of cycle *t*. A register written from inputs of cycle *t* shows its new value
-in cycle *t* + 1. Every output is driven from a register. ``pready`` and
-``irq`` are in addition gated by ``rst_n``.
+in cycle *t* + 1. Every output is driven from a register. ``req_valid``,
+``pready`` and ``irq`` are in addition gated by ``rst_n``.
 
 2. Ports
 ========
 
-The top-level ports are listed below. Every port is synchronous to ``clk``
-except ``sr_req``.
+The top-level ports are listed below. Every port is synchronous to ``clk``.
 
 =================  =====  =====  =========================================================
 Port               Dir    Width  Meaning
@@ -102,7 +101,7 @@ req_banks          out    32     target banks of the rank
 req_row            out    18     victim row (VRR only, zero otherwise)
 blocked            out    128    bank must not receive an ACT in this cycle
 rate_2x            in     4      per rank, 1 = 2x refresh rate (MR4 poll)
-sr_req             in     4      per rank, self-refresh request (asynchronous)
+sr_req             in     4      per rank, self-refresh request
 sr_ack             out    4      per rank, self-refresh acknowledge
 psel               in     1      APB4 select
 penable            in     1      APB4 enable
@@ -116,6 +115,48 @@ pready             out    1      APB4 ready
 pslverr            out    1      APB4 error
 irq                out    1      interrupt, level, OR of enabled sticky errors
 =================  =====  =====  =========================================================
+
+2.1 Port timing
+---------------
+
+The block is timed at 480 MHz (2,083 ps). Each port has a budget, the share
+of the period after the clock edge by which an input arrives or an output is
+valid. The logic around the block must meet these budgets as integration
+requirements. Every input may change right at the clock edge, so its
+minimum delay is zero. The budgets are listed below.
+
+============================================  =====  ======  ==============================================
+Ports                                         Dir    Budget  Set by
+============================================  =====  ======  ==============================================
+``rst_n``                                     in     10 %    a flop on ``clk``, such as the output flop of
+                                                             a reset synchronizer
+``req_ready``, ``act_valid``, ``act_rank``,   in     35 %    the command scheduler's issue stage
+``act_bank``, ``act_row``
+other inputs                                  in     30 %    a flop of the other block
+``blocked``                                   out    16.5 %  the command scheduler's late kill
+``req_valid``, ``req_urgent``, ``req_cmd``,   out    20 %    the command scheduler's handshake compare
+``req_rank``, ``req_banks``, ``req_row``
+other outputs                                 out    70 %    a flop of the other block
+============================================  =====  ======  ==============================================
+
+Two paths cross this block and the command scheduler in one cycle.
+``blocked`` reaches ACT lane 0 through the scheduler's late kill, and the
+request reaches ``req_ready`` through its handshake compare. The shares of
+each path are given below, and each block is timed against its own.
+
+==================================  ===========  =========  ===========
+Path                                This block   Scheduler  This block
+==================================  ===========  =========  ===========
+``blocked`` to ``act_*``            16.5 %       18.5 %     65 %
+request to ``req_ready``            20 %         15 %       65 %
+==================================  ===========  =========  ===========
+
+``req_valid`` is gated by ``rst_n``, so the 20 % budget of the request port
+also holds from ``rst_n``. The scheduler gates its own handshake outputs with
+the same reset. Both blocks therefore rely on ``rst_n`` coming from a flop
+on ``clk`` within 10 % of the period. A reset that passes through further
+logic is not covered by either block's constraints and must be timed at the
+integration.
 
 3. Command request port
 =======================
@@ -160,8 +201,10 @@ that is still waiting after T_URGENT_MAX urgent cycles raises URGENT_LATE
 (section 9) and stays valid.
 
 The engine can present a new request in the cycle after a handshake, so the
-port carries one command per cycle with ``req_ready`` held high. While
-``rst_n`` is low, and in the first cycle after it, ``req_valid`` is low.
+port carries one command per cycle with ``req_ready`` held high.
+``req_valid`` is low whenever ``rst_n`` is low, so no handshake completes in
+a cycle with ``rst_n`` low, and it is still low in the first cycle after
+reset (section 7.4).
 
 3.3 What the engine guarantees at the port
 ------------------------------------------
@@ -199,7 +242,7 @@ Ceiling                   RAA count (plus a reserved VRR) at or above RAA_MMT
 Tracker hold              bank with a mitigation still pending when its next period ends
 Forced drain              banks of a forced refresh until its handshake
 Rank state                every bank of a rank that is not ACTIVE (section 7)
-Reset                     every bank while ``rst_n`` is low
+Reset                     every bank from the edge sampling ``rst_n`` low until reset ends
 ========================  ===================================================================
 
 4.1 Timed windows
@@ -228,13 +271,16 @@ new value. In the first such cycle the mask still follows the old value.
 When a rank is forced (section 6.3), the banks of its forced refresh are
 blocked from the cycle after the refresh becomes forced until the window of
 its handshake takes over. In all-bank mode these are all 32 banks of the rank,
-in per-bank mode the 8 banks of the chosen set. The start refresh of a
+in per-bank mode the 8 banks of the chosen set. After a refresh handshake in
+cycle *h* the rank's next refresh candidate is shown from *h* + 2, so a rank
+that stays forced drains its next set from *h* + 3. The start refresh of a
 conservative start (section 7.2) is a REFab in either mode and drains all 32
-banks. Outside that start a rank in per-bank mode has at most one set draining
-and at most one other set in a window, so at least 16 of its banks stay usable
-whatever the refresh state. From a conservative start until the window of the
-start refresh ends, every bank of the rank can be blocked, as it was in
-OPENING.
+banks. Outside that start, and once the last REFab or RFMab window after a
+change from all-bank mode has ended, a rank in per-bank mode has at most one
+set draining and at most one other set in a window, so at least 16 of its
+banks stay usable whatever the refresh state. From a conservative start until
+the window of the start refresh ends, every bank of the rank can be blocked,
+as it was in OPENING.
 
 5. ACT monitor and activation accounting
 ========================================
@@ -289,14 +335,16 @@ it covers, so it clears several requests at once. The candidate is class 1 if
 no covered bank is at or above RAA_MMT and class 2 otherwise. A set with a bank
 at the ceiling is chosen before a set without one.
 
-In the tracker build a bank also needs RFM while its count is at or above the
-lower of the RAA_MMT of the active set and the RAA_MMT of the shadow set, less
-3, and always if that value is below 3. This is the count from which
+In the tracker build a bank also needs RFM while its count is at or above
+max(0, *M* - 3), where *M* is the lower of the RAA_MMT of the active set and
+that of the shadow set. This is the count from which
 ``vrr_ok`` is low with no VRR of the bank in flight (section 5.4), so a held
 bank whose VRR waits for ``vrr_ok`` always has an RFM request. The candidate
 of cycle *t* compares the counts of cycle *t* with RAA_IMT of cycle *t* - 1 in
 the base build, and with the lower of RAA_IMT and this value, both of cycle
-*t* - 2, in the tracker build. A count falls only by a
+*t* - 2, in the tracker build. For its class and the choice of a set with a
+bank at the ceiling it compares them with RAA_MMT of cycle *t* - 1. A count
+falls only by a
 decrement, so with RFM_DEC = 0 such a bank waits for a refresh, and with
 REF_DEC = 0 as well it stays at its count and blocked.
 
@@ -395,15 +443,17 @@ raised in the first cycle in which the balance or an age of that cycle is above
 the limit of the rank's active set in that cycle, and it shows in ERR_STATUS
 from the next cycle (section 9). It is raised again only after the rank has
 been within its limits. With a scheduler that keeps the port rules and a legal
-configuration this happens only after a commit that lowers POSTPONE_MAX below
-the balance or an age of a rank.
+configuration (the refresh rule of section 8.3) this happens only after a
+commit that lowers POSTPONE_MAX below the balance or an age of a rank, or
+lowers TREFI below a rank's accumulator.
 
-Such a commit loads into the rank in a cycle *L* under the rules of section
-8.1, for example while the output register holds a waiting request of another
-rank. The limits and the candidate classes of the new set apply from cycle *L*
-+ 1. Because FORCE_LEVEL is at most 4 * POSTPONE_MAX - 4, a balance above the
-new limit is also above the new FORCE_LEVEL, and an age above the new gap limit
-is above FORCE_LEVEL + 4. The rank's refresh candidate is therefore class 3
+A commit that lowers POSTPONE_MAX loads into the rank in a cycle *L* under
+the rules of section 8.1, for example while the output register holds a
+waiting request of another rank. The limits and the refresh candidate's class
+of the new set apply from cycle *L* + 1. Because FORCE_LEVEL is at most
+4 * POSTPONE_MAX - 4, a balance above the new limit is also above the new
+FORCE_LEVEL, and an age above the new gap limit is above FORCE_LEVEL + 4. The
+rank's refresh candidate is therefore class 3
 from cycle *L* + 1, and it is loaded into the output register from cycle *L* +
 2 on (section 8.1). It is a REFab in all-bank mode, and in per-bank mode the
 REFsb of the set with the largest age, because the round is empty at the load.
@@ -412,7 +462,23 @@ and on ``irq`` from cycle *L* + 3 when enabled. The forced refresh replaces a
 waiting class 0 or class 1 request of any rank (section 6.5) and stays forced
 until the balance is below the new FORCE_LEVEL and every age below FORCE_LEVEL
 + 4. A commit that lowers POSTPONE_MAX without passing the balance or an age
-raises no error.
+raises no error. A commit that lowers PULLIN_MAX below a pulled-in balance
+raises no error either, and the rank pulls in no further until the balance is
+back within the new limit.
+
+The DRAM's balance and ages keep growing through a reset of the engine alone.
+Before the reset a set's age can be FORCE_LEVEL + 4 slots and the balance
+FORCE_LEVEL, each plus the urgent wait of a forced refresh, and the
+conservative start after OPENING (section 7.2) restarts from these values.
+The outage from the reset to the end of OPENING, plus the urgent wait of a
+refresh forced before it and of one forced after it, must therefore stay
+within 4 * (POSTPONE_MAX + 1) - (FORCE_LEVEL + 4) slots, which equals the
+balance's margin of 4 * POSTPONE_MAX - FORCE_LEVEL. This is the integrator's
+limit. At the reset values the margin is 4 slots and an urgent wait (the 384
+cycles of section 8.3) fits in one, so the outage may last 3 slots (2,808
+cycles at 1x, 1,404 at 2x), less if a forced refresh was waiting at the reset.
+A longer outage can pass the DRAM's postponement and gap limits without an
+error.
 
 6.3 Deadline classes
 --------------------
@@ -447,8 +513,9 @@ table are taken as section 6.4 states.
 
 Class 2 belongs to RFM for a bank at the ceiling and to VRR of a held bank.
 FORCE_LEVEL is at most 4 * POSTPONE_MAX - 4, so a forced refresh always has at
-least one full round interval (4 slots) before a hard limit. A candidate stays
-forced until the command that ends the condition is handshaken.
+least one full round interval (4 slots) before a hard limit. A candidate is
+forced while its condition holds. A commit or an aborted settle can end that
+before a handshake, and a waiting request that has turned urgent stays urgent.
 
 6.4 Per-bank round
 ------------------
@@ -458,7 +525,8 @@ The round ends when all four sets are done, and this is the rank's round
 boundary. A REFab completes a round at once. The engine's round (shown in
 RANK_STATUS.ROUND_DONE) is updated by every REFsb and REFab handshake of the
 rank in either mode, is emptied while the rank is DISABLED or OPENING, and is
-otherwise kept, also across self-refresh and commits.
+otherwise kept, also across self-refresh and commits. ROUND_DONE shows a
+handshake of cycle *h* from cycle *h* + 2, as OWED does.
 
 A set is pending when any of its 8 banks is high in ``pending_banks``. The set
 choice and the pending terms of section 6.3 in cycle *t* use
@@ -487,7 +555,9 @@ candidate is that REFab (section 7.2) whatever the refresh mode.
 Candidates come from three sources per rank: refresh, RFM and VRR. A
 candidate is eligible only if none of its banks is inside a timed window, in
 the output register, or handshaken in the previous cycle, and only if its rank
-is ACTIVE (refresh also in SETTLING). The engine presents the eligible
+is ACTIVE. A refresh candidate is also eligible in SETTLING while ``owed`` > 0
+or the round is not empty (section 7.3), so no refresh is loaded for a rank
+that is settled in that cycle. The engine presents the eligible
 candidate of the highest class. Within a class, refresh goes to the rank with
 the largest ``owed`` and other sources take turns. The order within a class is
 otherwise free and is not checked by the testbench.
@@ -566,8 +636,8 @@ Each rank is in one of the following states, shown in RANK_STATUS.STATE.
 ======  ============  =================================================================================
 Code    State         Behaviour
 ======  ============  =================================================================================
-0       DISABLED      no credit, no commands, all banks blocked, ``sr_ack`` follows the synchronized
-                      ``sr_req``
+0       DISABLED      no credit (balance, ages and accumulator cleared, OWED reads 0), no commands,
+                      all banks blocked, ``sr_ack`` follows the synchronized ``sr_req``
 1       OPENING       all banks blocked for *L* cycles, *L* the longest of the rank's five windows
 2       ACTIVE        normal operation
 3       SETTLING      all banks blocked, forced refresh until settled (section 7.3)
@@ -584,8 +654,8 @@ high at that moment (the DRAM is already in self-refresh after an engine-only
 reset). OPENING lasts exactly *L* cycles and then the rank is ACTIVE with the
 conservative start: ``owed`` = FORCE_LEVEL, every age = FORCE_LEVEL + 4, the
 accumulator at zero, the round empty, and every RAA count at RAA_MMT. A reset
-of the engine alone, with the scheduler and DRAM running, therefore loses no
-protection.
+of the engine alone, with the scheduler and DRAM running, loses no protection
+while the outage stays within the integrator's limit of section 6.2.
 
 At a conservative start the DRAM's round (section 6.7) is unknown, so the
 rank's first refresh, the start refresh, is a REFab in either refresh mode. It
@@ -597,16 +667,20 @@ rank is presented. Every rank leaving OPENING makes a conservative start,
 including a rank that entered SELF_REFRESH from DISABLED.
 
 Clearing a RANK_EN bit of an ACTIVE rank starts SETTLING, after which the rank
-is DISABLED. Clearing it in OPENING disables the rank at once. Clearing it in
-SELF_REFRESH takes effect when ``sr_req`` falls.
+is DISABLED. Setting the bit again while the rank settles returns it to ACTIVE
+with its balance. Clearing it in OPENING disables the rank at once. Clearing
+it in SELF_REFRESH takes effect when ``sr_req`` falls, and the value of the
+bit at that time decides. A RANK_EN write with access phase *w*
+changes the rank's state from cycle *w* + 2.
 
 7.3 Self-refresh
 ----------------
 
 The power manager raises ``sr_req``. The engine sees it two cycles later
 through the synchronizer. An ACTIVE rank starts SETTLING when it sees
-``sr_req`` high, provided it has issued at least 4 slots of refresh since it
-last left SELF_REFRESH or OPENING. Until then the request waits and the rank
+``sr_req`` high, provided it has issued at least 4 slots of refresh (counted,
+like the balance, from the second cycle after each handshake) since it last
+left SELF_REFRESH or OPENING. Until then the request waits and the rank
 stays ACTIVE.
 
 In SETTLING the rank's RFM and VRR candidates are ignored, a request of the
@@ -627,7 +701,7 @@ if it entered self-refresh from DISABLED.
 ---------
 
 From the first clock edge that samples ``rst_n`` low until reset ends,
-``req_valid`` and ``sr_ack`` are low and every ``blocked`` bit is high.
+``sr_ack`` is low and every ``blocked`` bit is high. ``req_valid``,
 ``pready`` and ``irq`` are low whenever ``rst_n`` is low. In the first cycle after reset ``pready`` is
 still low, so an APB access in that cycle gets one wait state. Every register
 returns to its reset value and every rank to DISABLED. RAM contents are not
@@ -657,8 +731,9 @@ its active copy. A rank loads in the first cycle in which it is in
 SELF_REFRESH, or its round is empty, no request of the rank is in the output
 register and none was handshaken in the previous cycle. A commit request and a
 round boundary in the same cycle load at that boundary. The new set governs
-windows from the next handshake and the candidate classes from the cycle after
-the load. No REF or RFM command of the rank is loaded into the output register
+windows from the next handshake, the refresh candidate's class from the cycle
+after the load and the RFM candidate's class from the second cycle after it.
+No REF or RFM command of the rank is loaded into the output register
 in the load cycle or in the cycle after it, because the arbiter's pick in
 those cycles was formed under the old set. A VRR may still be loaded (section
 11.8). The engine may hold back the rank's REF and RFM commands in the same
@@ -711,7 +786,7 @@ CTRL            7:4      COMMIT_PENDING  0             read only, per rank
 RANK_EN         3:0      EN              0             per rank
 IRQ_EN          5:0      EN              0             per error bit of ERR_STATUS
 ERR_STATUS      5:0      ERR             0             sticky, write 1 to clear (section 9)
-TREFI           23:0     TREFI           0x0EA000      16.8 fixed point cycles at 1x, >= 0x008000
+TREFI           23:0     TREFI           0x0EA000      16.8 fixed point cycles at 1x, refresh rule below
 TRFC            9:0      TRFC_AB         168           window of REFab, >= 2
 TRFC            25:16    TRFC_SB         63            window of REFsb, >= 2
 TRFM            9:0      TRFM_AB         168           window of RFMab, >= 2
@@ -747,11 +822,36 @@ RFM_COUNT_r     31:0     COUNT           0             wraps at 2^32
 VRR_COUNT_r     31:0     COUNT           0             wraps at 2^32
 ==============  =======  ==============  ============  =====================================================
 
+A shadow set must also meet the refresh rule, so that refresh keeps up at 2x,
+where four slots take TREFI / 2 cycles. With TREFI taken as an integer in units
+of 1/256 cycle and *W* the largest of TRFC_AB, TRFM_AB, TRFM_SB and TVRR, a set
+is legal only if
+
+    TREFI >= 512 * (*W* + 384)
+
+and, with REF_PER_BANK = 1, also
+
+    TREFI >= 512 * (4 * TRFC_SB + 1536)
+
+The 384 cycles are the urgent budget of section 6.6 for one refresh command,
+one acceptance of T_URGENT_MAX cycles for a class-3 and for a class-2 command of
+each of the four ranks. A REFab, after any window that can hold it back, thus
+fits in its four slots, and four REFsb windows fit in their four slots, each
+with that budget. With the reset windows TREFI must be at least 0x045000
+(1,104.0) in all-bank mode and 0x0DF800 (3,576.0) in per-bank mode, and the
+reset set meets the rule. A write to TREFI, TRFC, TRFM, TVRR or MODE is refused
+with PSLVERR and changes nothing if the shadow set with its merged value would
+break the rule (section 8.1). To lower TREFI, software writes the windows first,
+and to raise a window or set REF_PER_BANK it writes TREFI first. Under the rule
+the balance stays far inside the range of RANK_STATUS.OWED.
+
 The outcome of a transfer (refusal and read data) is decided in its setup
 phase. A commit write counts in its own cycle, so a rank already at its
 boundary loads at once and never shows COMMIT_PENDING. A rank that becomes
-DISABLED drops its pending bit. ``prdata`` is zero outside a read access phase
-and after PSLVERR.
+DISABLED drops its pending bit. REF_COUNT, RFM_COUNT and VRR_COUNT show a
+handshake of cycle *h* from cycle *h* + 2. ``prdata`` is zero outside a read
+access phase, after PSLVERR and from the first clock edge that samples
+``rst_n`` low (section 7.4).
 
 For LATE_REFRESH and URGENT_LATE only the RANK field is captured (the
 lowest-numbered rank when several ranks raise LATE_REFRESH together), and for
@@ -882,8 +982,9 @@ Two kinds of activation are entered, one per cycle and rank:
   carry an ACT to one rank in one cycle (a lane-rule error), the lower lane is
   entered and the other is not.
 * A VRR of the rank handshaken in cycle *t* joins the rank's VRR queue in
-  cycle *t* + 1, because the scheduler executes it as an activation of
-  ``req_row`` (section 3.1). The queue head is entered in a cycle *c* when no lane ACT of the rank was seen in
+  cycle *t* + 1 and is entered from cycle *t* + 2 at the earliest, because the
+  scheduler executes it as an activation of ``req_row`` (section 3.1). The
+  queue head is entered in a cycle *c* when no lane ACT of the rank was seen in
   cycle *c* - 1, no VRR of the rank is in flight, and no activation of the
   head's bank was entered in cycles *c* - 4 to *c* - 1.
 

@@ -13,16 +13,23 @@ Each layout run takes the synthesized netlist of one top through the stock
 OpenROAD-flow-scripts flow on ASAP7, from floorplan to GDS, with the settings
 in ``syn/pnr/config.mk`` and the constraints in ``syn/crn.sdc``. The clock is
 480 MHz (2,083 ps). Every port has a maximum delay of 30 % of the period and a
-minimum delay of zero. Timing is repaired and reported at two corners, WC (SS
-libraries) and BC (FF libraries). The register-file macros of the tracker
-enter through ADDITIONAL_LEFS and ADDITIONAL_LIBS with a placement halo of
-2 um.
+minimum delay of zero, except the ports whose budgets are given in section
+2.1 of the interface specification (``rst_n``, ``blocked``, the request
+port, ``req_ready`` and the ACT lanes). The clock has a setup uncertainty of
+50 ps, for the jitter of the clock source and the on-chip variation that the
+flow does not derate, and a hold uncertainty of 20 ps, for the variation of
+the skew. Every input is driven by a BUFx2 and every output drives 2 fF, a
+BUFx2 input with about 10 um of wire. Timing is repaired and reported at two
+corners, WC (SS libraries) and BC (FF libraries). The register-file macros
+of the tracker enter through ADDITIONAL_LEFS and ADDITIONAL_LIBS with a
+placement halo of 2 um.
 
-Synthesis reads ``syn/crn_synth.sdc`` after ``syn/crn.sdc``. It holds one
-exception, a false path from ``rst_n``, because the reset is not buffered
-before placement and its fan-out would otherwise decide the slack of the
-whole block. Layout reads ``syn/crn.sdc`` alone, so the reset is timed there
-once the flow has buffered it.
+Synthesis reads ``syn/crn_synth.sdc`` after ``syn/crn.sdc``. It holds a false
+path from ``rst_n``, because the reset is not buffered before placement and
+its fan-out would otherwise decide the slack of the whole block, and a setup
+uncertainty of 80 ps, which adds 30 ps for the skew of the clock tree that
+synthesis does not build. Layout reads ``syn/crn.sdc`` alone, so the reset is
+timed there once the flow has buffered it.
 
 A run passes when every net is routed, the router reports no DRC violation,
 and the worst setup and hold slack are zero or more at both corners. The

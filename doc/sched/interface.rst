@@ -171,6 +171,49 @@ irq                out    1      interrupt, level, OR of enabled sticky errors
 Outputs other than a valid, a ready, ``pending_banks``, ``rank_closed``,
 ``irq`` and the APB outputs carry meaning only while their valid is high.
 
+2.1 Port timing
+---------------
+
+The block is timed at 480 MHz (2,083 ps). Each port has a budget, the share
+of the period after the clock edge by which an input arrives or an output is
+valid. The logic around the block must meet these budgets as integration
+requirements. Every input may change right at the clock edge, so its
+minimum delay is zero. The budgets are listed below.
+
+============================================  =====  ======  ==============================================
+Ports                                         Dir    Budget  Set by
+============================================  =====  ======  ==============================================
+``rst_n``                                     in     10 %    a flop on ``clk``, such as the output flop of
+                                                             a reset synchronizer
+``blocked``                                   in     16.5 %  the engine's bank guard registers
+``maint_valid``, ``maint_urgent``,            in     20 %    the engine's arbiter registers, and
+``maint_cmd``, ``maint_rank``,                               ``maint_valid`` also the engine's ``rst_n``
+``maint_banks``, ``maint_row``
+other inputs                                  in     30 %    a flop of the other block
+``maint_ready``, ``act_valid``,               out    35 %    the engine's handshake and ACT lane logic
+``act_rank``, ``act_bank``, ``act_row``
+other outputs                                 out    70 %    a flop of the other block
+============================================  =====  ======  ==============================================
+
+Two paths cross the engine and this block in one cycle (section 1.3).
+``blocked`` reaches ``act_valid`` and ``row_valid`` through the late kill,
+and the maintenance request reaches ``maint_ready`` and ``row_valid``
+through the handshake compare. The shares of each path are given below, and
+each block is timed against its own.
+
+================================  ==========  ===========  ==========
+Path                              Engine      This block   Engine
+================================  ==========  ===========  ==========
+``blocked`` to ``act_*``          16.5 %      18.5 %       65 %
+request to ``maint_ready``        20 %        15 %         65 %
+================================  ==========  ===========  ==========
+
+``rst_n`` gates every valid and ready output (section 9), and the engine
+gates ``req_valid`` with the same reset. Both blocks therefore rely on
+``rst_n`` coming from a flop on ``clk`` within 10 % of the period. A reset
+that passes through further logic is not covered by either block's
+constraints and must be timed at the integration.
+
 3. Request ports
 ================
 
@@ -179,7 +222,8 @@ Outputs other than a valid, a ready, ``pending_banks``, ``rank_closed``,
 
 A read and a write can be accepted in every cycle, one on each port. A
 request is accepted in a cycle in which its valid and ready are both high. The
-fields are sampled in that cycle.
+fields are sampled in that cycle. A request that is not accepted stays valid
+with its fields unchanged until it is accepted.
 
 ``rd_ready`` and ``wr_ready`` are registers. ``rd_ready`` is high in cycle
 *c* if and only if, in cycle *c*, CTRL.EN is 1, the read queue holds fewer
@@ -397,7 +441,7 @@ tRTRS       RD, WR                   RD, WR to another rank,   data bus       TR
 ==========  =======================  ========================  =============  ==========  ======
 
 RD and WR in the column rules include RDA and WRA. A pair in one bank group
-is held to the bank-group value (the L rule) and a pair in two bank groups of
+is held to the larger of the L and S values, and a pair in two bank groups of
 one rank to the S value. tRTW applies between any two ranks as well as inside
 one. tRTRS covers RD to RD, WR to WR and WR to RD when the two column commands
 go to different ranks. tFAW allows at most four ACTs of a rank in any TFAW
@@ -444,9 +488,9 @@ where *A* is the cycle of the bank's ACT, *R* the cycle of its last RD or RDA
 and *W* the cycle of its last WR or WRA since that ACT (a term without its
 command is left out). The DRAM holds the internal precharge until tRAS is met,
 and the write recovery of an earlier WR counts for an RDA as well. The
-bank counts as closed for the scheduler's entries from the cycle after *C*,
-takes no PRE, and is ready for an ACT from *P* + TRP (and *A* + TRC). The
-maintenance handshake and ``rank_closed`` use the same point.
+bank counts as closed for the scheduler's entries from the cycle after the
+RDA or WRA, takes no PRE, and is ready for an ACT from *P* + TRP (and
+*A* + TRC). The maintenance handshake and ``rank_closed`` use the same point.
 
 5.6 Timing register changes
 ---------------------------
@@ -798,9 +842,9 @@ of the following hold:
 
 So while ``rank_closed[r]`` is high, no command to *r* is on either slot in
 that cycle or the next, and it falls at least one cycle before any command to
-*r*. A power manager enters self-refresh or power-down only while
-``rank_closed`` is high, and for self-refresh also waits for the engine's
-``sr_ack``. ``rank_closed`` does not cover the engine's refresh windows. The
+*r*. A power manager enters self-refresh only while ``rank_closed`` and the
+engine's ``sr_ack`` are high. ``rank_closed`` gives no notice for leaving
+power-down. ``rank_closed`` does not cover the engine's refresh windows. The
 power manager lowers ``rank_stop`` only once the rank can take commands
 again.
 
