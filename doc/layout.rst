@@ -111,36 +111,53 @@ below, as measured by ``make synth-base`` and ``make synth-tracker``. The
 ideal-clock slack times the netlist as written, before any repair, and the
 estimate is synthesis's estimate of the layout after repair.
 
-=======  =======  ==============  ==========  ===================================================
-Build    Cells    Ideal clock     Estimate    Worst path, ideal clock
-=======  =======  ==============  ==========  ===================================================
-base     38,904   -43.1 ps        +7.8 ps     tREFI field of the active configuration to the
-                                              owed-credit register of a credit timer
-tracker  118,026  -35.0 ps        +0.3 ps     refresh event register of the accounting unit
-                                              through two adder chains to a blocked register of
-                                              the bank guard
-=======  =======  ==============  ==========  ===================================================
+=======  =======  =========  ==============  ==========  ===================================================
+Build    Cells    Registers  Ideal clock     Estimate    Worst path, ideal clock
+=======  =======  =========  ==============  ==========  ===================================================
+base     38,516   5,568      -3.1 ps         -44.2 ps    refresh event register of the accounting unit
+                                                         through two adder chains to a blocked register of
+                                                         the bank guard
+tracker  118,117  18,933     -85.4 ps        -68.6 ps    read data of a register-file macro through the
+                                                         first levels of the maximum-count tree to the
+                                                         stage-2 register of a table pipeline
+=======  =======  =========  ==============  ==========  ===================================================
 
-Both builds meet the clock with the estimate after repair and miss it before
-repair. A second run of the base build on the same RTL gave the same figures,
-so the ideal-clock figure does not vary between runs of one netlist. It
-leaves large fan-out nets unbuffered, and it moves by tens of picoseconds
-between runs of slightly different RTL.
+Both builds miss the clock, before repair and in the estimate after repair.
+A second run of both builds on the same RTL wrote the same netlists and
+reports, so the figures do not vary between runs of one revision. The
+ideal-clock figure leaves large fan-out nets unbuffered, and it moves by tens
+of picoseconds between runs of slightly different RTL.
 
-The worst path of the base build is real logic depth. The credit timer's
-accumulator wrap (accumulator plus step minus tREFI) is a 24-stage
-ripple-carry chain of about 1,300 ps, each stage with a fan-out of one. The
-three nets behind it, with fan-outs of 11, 31 and 15, add about 450 ps before
-buffering, which repair recovers. The worst path of the tracker build lies
-outside the tracker and is of the same kind: two ripple-carry chains in
-series, with one net of fan-out 29 at their head.
+The worst path of the base build before repair is real logic depth. The
+refresh event register drives a net of fan-out 64, about 210 ps before
+buffering, ahead of two ripple-carry chains of eight stages each in series.
+The worst paths of the estimate end at output ports whose budgets are those
+of section 2.1 of the interface specification. In the base build the output
+register of the arbiter reaches ``req_valid`` through the gate with
+``rst_n`` (an inverter and an AND2) and misses the request port's budget of
+20 % by 44.2 ps, and a blocked register reaches ``blocked`` through an
+inverter and misses its budget of 16.5 % by 36.3 ps. The same ports meet
+their budgets after layout (section 3), where the worst setup path of the
+base run ends at ``blocked`` with +6.1 ps. The worst path between registers
+in the estimate has +14.9 ps, from the issue event bank mask of the arbiter
+through two adder chains to a blocked register of the bank guard.
+
+The worst path of the tracker build's estimate is the same ``req_valid``
+path, with -68.6 ps, followed by ``req_cmd`` and ``req_banks`` (-50.8 ps and
+-48.6 ps). Its worst path between registers has +5.3 ps, from the issue event
+bank mask of the arbiter to a management-threshold flag of the accounting
+unit. The worst path before repair lies in a table pipeline, from the read
+data of its register-file macros into its stage-2 register, and the 20 worst
+endpoints before repair are all of this kind. The table pipeline synthesized
+alone (run trk_pipe of ``make pnr``) has +59.3 ps before repair, on a path
+that starts at a stage-1 register, not at the macros. The cause of the
+difference has not been looked into.
 
 The VRR generator takes the issued VRR's bank mask one-hot from the issue
 event, gated by rank and command, so the bank encode and decode are off the
-path from the arbiter to the candidate row. That path is still the worst
-path of the tracker build's estimate after repair, with a margin of 0.3 ps.
-No path through the VRR generator is among the 20 worst endpoints before
-repair.
+path from the arbiter to the candidate row. No path through the VRR
+generator is among the 20 worst endpoints before repair or among the paths
+that the estimate lists.
 
 Two further effects of a full layout are not covered by the unit runs: wires
 between the units, which are longer in one large floorplan, and the routing
@@ -157,17 +174,42 @@ worst over all paths, ports included.
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 Run         Cells   Area (um2)  WC setup     WC hold     BC setup     BC hold     Unrouted  Router DRC
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
-base        43,346  5,542.3     +366.8 ps    +65.7 ps    +632.4 ps    +29.2 ps    0         0
-trk_pipe    12,625  2,917.3     +327.6 ps    +45.8 ps    +592.4 ps    +19.3 ps    0         0
-vrr_gen     6,329   800.2       +139.4 ps    +71.5 ps    +589.1 ps    +23.6 ps    0         0
+base        42,915  5,521.4     +6.1 ps      +43.8 ps    +117.2 ps    +8.5 ps     0         0
+trk_pipe    13,637  3,011.8     +64.9 ps     +41.6 ps    +450.1 ps    +7.3 ps     0         0
+vrr_gen     6,461   816.7       +116.9 ps    +63.9 ps    +518.2 ps    +19.2 ps    0         0
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 
-Every row was measured on the release revision by one run of ``make pnr``,
-which took 272 seconds on six cores for the three layouts and their
-equivalence proofs.
+Every row was measured on the release revision by one run of ``make pnr``.
+The worst paths of each run are listed below.
+
+==========  ==========================================  ==============================================
+Run         Worst setup path (WC)                       Worst hold path (BC)
+==========  ==========================================  ==============================================
+base        blocked register of the bank guard to       first to second flop of the self-refresh
+            ``blocked``, through an inverter and the    request synchronizer
+            output buffer
+trk_pipe    ``lane_rank`` to ``mit_valid``              stage-2 to stage-3 register of the table word
+vrr_gen     ``vrr_banks`` to the candidate row          ``vrr_room`` to ``cand_valid``
+            register
+==========  ==========================================  ==============================================
+
+The worst setup path between registers in the base run has +167.1 ps, from
+the command of the arbiter's output register to a window register of the bank
+guard.
 
 Each routed netlist was proved equal to the RTL of its top. The table pipeline
-holds 13 register-file macros, which are compared at their pins.
+holds 13 register-file macros, which are compared at their pins. The table
+below gives the wall-clock time of each step in the same run, with the three
+layouts run side by side (``make -j3``, four threads each) on an eight-core
+machine shared with other jobs. The whole target took 117 seconds.
+
+==========  ==========  ======  ===========
+Run         Synthesis   Layout  Equivalence
+==========  ==========  ======  ===========
+base        5 s         90 s    19 s
+trk_pipe    1 s         53 s    7 s
+vrr_gen     1 s         46 s    7 s
+==========  ==========  ======  ===========
 
 The netlist checks run on the synthesized netlist of the base build. They are
 listed below and run by ``make netlist-checks``.
