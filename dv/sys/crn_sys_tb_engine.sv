@@ -36,10 +36,12 @@ module crn_sys_tb_engine
   // ---------------------------------------------------------------------------
   bit finished;
   bit failed;
+  bit figure_only;
 
   initial begin
-    finished = 1'b0;
-    failed   = 1'b0;
+    finished    = 1'b0;
+    failed      = 1'b0;
+    figure_only = 1'b0;
   end
 
   function automatic void fail(input string msg);

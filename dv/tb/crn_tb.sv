@@ -18,6 +18,11 @@ module crn_tb
   bit    finished;
   bit    failed;
 
+  // A missed figure is reported once every other check of the test has
+  // passed, so the figure alone can be listed as a known issue
+  string figure_miss;
+  bit    figure_only;
+
   initial begin
     clk            = 1'b0;
     cycle          = 0;
@@ -45,7 +50,15 @@ module crn_tb
     end
   endtask
 
+  task automatic miss(input string msg);
+    if (figure_miss == "") figure_miss = msg;
+  endtask
+
   task automatic pass();
+    if (!finished && (figure_miss != "")) begin
+      figure_only = 1'b1;
+      fail(figure_miss);
+    end
     if (!finished) begin
       finished = 1'b1;
       $display("TEST %s PASSED", test_name);
@@ -232,6 +245,8 @@ module crn_tb
   crn_tb_tests_cov u_tests_cov ();
 
   crn_tb_tests_ref u_tests_ref ();
+
+  crn_tb_tests_rep u_tests_rep ();
 
   crn_tb_tests u_tests (
       .clk    (clk),

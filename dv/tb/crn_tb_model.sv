@@ -89,6 +89,11 @@ module crn_tb_model
   int          max_owed        [     RANKS];
   bit          limit_check;
   int          min_owed        [     RANKS];
+
+  // Lowest balance allowed in the next cycle. It is -4 * PULLIN_MAX, or the
+  // balance itself while a commit that lowered PULLIN_MAX left it below that
+  // limit, because the engine cannot undo a pull-in (sections 6.2 and 8.1).
+  int          pull_floor      [     RANKS];
   int          max_age         [     RANKS];
   int          sr_entries      [     RANKS];
   int          sr_aborts       [     RANKS];
@@ -207,6 +212,7 @@ module crn_tb_model
       start_pend[r]   = 1'b0;
       start_hs[r]     = -100;
       commit_load[r]  = -100;
+      pull_floor[r]   = -4 * cfg_reset().pullin_max;
     end
     for (int b = 0; b < FLAT_BANKS; b++) last_act[b] = -1000;
   end
@@ -225,6 +231,11 @@ module crn_tb_model
   int          slots      [     RANKS];
   bit          en_set     [     RANKS];
   bit          en_clr     [     RANKS];
+
+  // A RANK_EN write with access phase w moves the rank from w + 2 (section
+  // 7.2), so the state step takes the change of the previous cycle
+  bit          en_set_q   [     RANKS];
+  bit          en_clr_q   [     RANKS];
   bit          commit_req;
   bit          hs;
   int          rr;
@@ -240,6 +251,7 @@ module crn_tb_model
   int          dec        [FLAT_BANKS];
   int          inc        [FLAT_BANKS];
   int          s;
+  int          floor_n;
   int          tr;
   int          tv;
   int          tf;
@@ -269,7 +281,11 @@ module crn_tb_model
       sr_d2       <= '0;
       urgent_wait <= 0;
       late_q      <= 1'b0;
-      for (int r = 0; r < RANKS; r++) over_q[r] <= 1'b0;
+      for (int r = 0; r < RANKS; r++) begin
+        over_q[r]   <= 1'b0;
+        en_set_q[r] <= 1'b0;
+        en_clr_q[r] <= 1'b0;
+      end
       act_raised_q <= '0;
       read_active <= 1'b0;
       sweep_read  <= 1'b0;
@@ -299,6 +315,7 @@ module crn_tb_model
         last_forced[r]      <= -100;
         last_settling[r]    <= -100;
         last_load[r]        <= cycle;
+        pull_floor[r]       <= -4 * cfg_reset().pullin_max;
         start_pend[r]       <= 1'b0;
         commit_load[r]      <= -100;
         for (int st = 0; st < SETS; st++) begin
@@ -449,9 +466,9 @@ module crn_tb_model
             do_fail($sformatf(
                     "rank %0d balance %0d above %0d", r, owed[r], 4 * active[r].postpone_max));
           end
-          if (owed[r] < -4 * active[r].pullin_max) begin
-            do_fail($sformatf(
-                    "rank %0d balance %0d below %0d", r, owed[r], -4 * active[r].pullin_max));
+          if (owed[r] < pull_floor[r]) begin
+            do_fail($sformatf("rank %0d balance %0d below %0d (PULLIN_MAX %0d)", r, owed[r],
+                              pull_floor[r], active[r].pullin_max));
           end
           for (int st = 0; st < SETS; st++) begin
             if (limit_check && (age[r][st] > 4 * (active[r].postpone_max + 1))) begin
@@ -476,7 +493,7 @@ module crn_tb_model
         state_n[r] = state[r];
         case (state[r])
           S_DISABLED: begin
-            if (en_set[r]) begin
+            if (en_set_q[r]) begin
               if (sr_ack[r]) begin
                 state_n[r] = S_SELF_REFRESH;
                 from_disabled[r] <= 1'b1;
@@ -487,7 +504,7 @@ module crn_tb_model
             end
           end
           S_OPENING: begin
-            if (en_clr[r]) state_n[r] = S_DISABLED;
+            if (en_clr_q[r]) state_n[r] = S_DISABLED;
             else if (open_left[r] <= 1) begin
               state_n[r] = S_ACTIVE;
               active_since[r] <= cycle + 1;
@@ -502,7 +519,7 @@ module crn_tb_model
             end else open_left[r] <= open_left[r] - 1;
           end
           S_ACTIVE: begin
-            if (en_clr[r]) begin
+            if (en_clr_q[r]) begin
               state_n[r] = S_SETTLING;
               settle_sr[r] <= 1'b0;
             end else if (sr_d2[r] && (slots_since_exit[r] >= SLOTS_PER_ROUND)) begin
@@ -514,6 +531,9 @@ module crn_tb_model
             if (settle_sr[r] && !sr_d2[r]) begin
               state_n[r] = S_ACTIVE;
               sr_aborts[r] <= sr_aborts[r] + 1;
+            end else if (!settle_sr[r] && en_set_q[r]) begin
+              // enabled again while settling towards DISABLED
+              state_n[r] = S_ACTIVE;
             end else if ((owed[r] <= 0) && (round_done[r] == 4'b0) &&
                          !(req_valid && (int'(req_rank) == r)) &&
                          !(hsp_valid && (hsp_rank == r)) && (cycle >= win_end_rank[r])) begin
@@ -537,6 +557,8 @@ module crn_tb_model
           default: state_n[r] = S_DISABLED;
         endcase
         state[r]      <= state_n[r];
+        en_set_q[r]   <= en_set[r];
+        en_clr_q[r]   <= en_clr[r];
         prev_state[r] <= state[r];
         if ((state_n[r] == S_DISABLED) || (state_n[r] == S_OPENING)) begin
           round_done[r] <= '0;
@@ -562,13 +584,16 @@ module crn_tb_model
       // Configuration load
       // -----------------------------------------------------------------------
       for (int r = 0; r < RANKS; r++) begin
+        floor_n = -4 * active[r].pullin_max;
         if (state_n[r] == S_DISABLED && state[r] == S_DISABLED) begin
           active[r] <= shadow_n;
           pend[r]   <= 1'b0;
+          floor_n = -4 * shadow_n.pullin_max;
         end else if (pend[r] || (commit_req && (state[r] != S_DISABLED))) begin
           if ((state[r] == S_SELF_REFRESH) ||
               ((round_done[r] == 4'b0) && !(req_valid && (int'(req_rank) == r)) &&
                !(hsp_valid && (hsp_rank == r)))) begin
+            floor_n = -4 * shadow.pullin_max;
             active[r]    <= shadow;
             pend[r]      <= 1'b0;
             last_load[r] <= cycle;
@@ -578,6 +603,8 @@ module crn_tb_model
             if (!pend[r]) last_load[r] <= cycle;
           end
         end
+        if (owed_n[r] >= floor_n) pull_floor[r] <= floor_n;
+        else if (owed_n[r] > pull_floor[r]) pull_floor[r] <= owed_n[r];
       end
 
       // -----------------------------------------------------------------------
@@ -1566,9 +1593,10 @@ module crn_tb_model
     rst_q <= rst_n;
   end
 
-  // A test that passes has run both compares after each of its resets
+  // A test that passes, or misses only a figure, has run both compares
+  // after each of its resets
   final begin
-    if (!crn_tb.failed && crn_tb.finished) begin
+    if (crn_tb.finished && (!crn_tb.failed || crn_tb.figure_only)) begin
       $display("model: %0d register sweeps after reset, %0d reads compared in full, %0d port checks",
                crn_tb.u_apb.sweeps_done, sweep_checks, reset_port_checks);
       if ((crn_tb.u_apb.sweeps_done == 0) || (sweep_checks != crn_tb.u_apb.sweep_reads) ||

@@ -326,6 +326,16 @@ package crn_tb_pkg;
     return n;
   endfunction
 
+  // Largest window that can hold a REFab back: TRFC_AB, TRFM_AB, TRFM_SB, TVRR
+  function automatic int cfg_longest_hold(input cfg_t c);
+    int w;
+    w = c.trfc_ab;
+    if (c.trfm_ab > w) w = c.trfm_ab;
+    if (c.trfm_sb > w) w = c.trfm_sb;
+    if (c.tvrr > w) w = c.tvrr;
+    return w;
+  endfunction
+
   // Legal ranges, applied to a whole set
   function automatic bit cfg_legal(input cfg_t c, input bit tracker_build);
     if (c.trefi < 'h008000) return 1'b0;
@@ -333,7 +343,7 @@ package crn_tb_pkg;
     if ((c.trfm_ab < 2) || (c.trfm_sb < 2)) return 1'b0;
     if (c.tvrr < 2) return 1'b0;
     if ((c.postpone_max < 2) || (c.postpone_max > 4)) return 1'b0;
-    if (c.pullin_max > 4) return 1'b0;
+    if ((c.pullin_max < 1) || (c.pullin_max > 4)) return 1'b0;
     if ((c.force_level < 1) || (c.force_level > 4 * c.postpone_max - 4)) return 1'b0;
     if ((c.rfm_all_bank != 0) && (c.ref_per_bank != 0)) return 1'b0;
     if ((c.trk_en != 0) && !tracker_build) return 1'b0;
@@ -342,6 +352,9 @@ package crn_tb_pkg;
     if (c.trk_period < 16) return 1'b0;
     if ((c.blast_radius < 1) || (c.blast_radius > 4)) return 1'b0;
     if (c.row_max < 1) return 1'b0;
+    // Refresh keeps up at 2x with the urgent budget (section 8.3)
+    if (c.trefi < 512 * (cfg_longest_hold(c) + 384)) return 1'b0;
+    if ((c.ref_per_bank != 0) && (c.trefi < 512 * (4 * c.trfc_sb + 1536))) return 1'b0;
     return 1'b1;
   endfunction
 

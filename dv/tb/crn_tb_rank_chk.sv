@@ -41,6 +41,11 @@ module crn_tb_rank_chk
   // only while a window of the rank is open
   int                    rank_win_end    [     RANKS];
 
+  // DRAM round of the previous cycle, and the first cycle from which the
+  // engine's round must equal it (section 6.7)
+  logic [           3:0] dram_round_q    [     RANKS];
+  int                    round_sync_from [     RANKS];
+
   // ---------------------------------------------------------------------------
   // Port history
   // ---------------------------------------------------------------------------
@@ -231,6 +236,8 @@ module crn_tb_rank_chk
       round_done[r]  = '0;
       refab_end[r]   = 0;
       rank_win_end[r] = 0;
+      dram_round_q[r] = '0;
+      round_sync_from[r] = 0;
       pb_check_q[r]  = 1'b0;
       last_ref_hs[r]   = -100;
       last_hs_cycle[r] = -100;
@@ -275,6 +282,9 @@ module crn_tb_rank_chk
     // -------------------------------------------------------------------------
     // Outputs in reset
     // -------------------------------------------------------------------------
+    // No handshake can complete in reset (section 3.2)
+    if (!rst_n && (req_valid !== 1'b0)) do_fail("req_valid high in a cycle with rst_n low");
+
     // Outputs are registers, so they show the reset from the second cycle of it
     if (!rst_d) begin
       if (req_valid !== 1'b0) do_fail("req_valid high in reset or the first cycle after it");
@@ -345,6 +355,8 @@ module crn_tb_rank_chk
       end
       if ((cmd != C_VRR) && (req_row != 0))
         do_fail($sformatf("%s row %0d", cmd_name(cmd), req_row));
+      // From the cycle sr_ack rises the DRAM is in self-refresh (section 7.3)
+      if (sr_ack[r]) do_fail($sformatf("%s presented to rank %0d with sr_ack high", cmd_name(cmd), r));
       if ((crn_tb.u_model.state[r] != S_ACTIVE) && (crn_tb.u_model.state[r] != S_SETTLING)) begin
         do_fail($sformatf(
                 "%s presented to rank %0d in state %0d", cmd_name(cmd), r, crn_tb.u_model.state[r]
@@ -516,7 +528,8 @@ module crn_tb_rank_chk
         C_REFAB: begin
           n_refab[r]    <= n_refab[r] + 1;
           refab_end[r]  <= cycle + w;
-          round_done[r] <= '0;
+          // a DRAM in self-refresh never gets the command
+          if (!sr_ack[r]) round_done[r] <= '0;
           if (measuring(r)) m_refab[r] <= m_refab[r] + 1;
         end
         C_REFSB: begin
@@ -527,7 +540,9 @@ module crn_tb_rank_chk
           if (round_done[r][t_set]) begin
             do_fail($sformatf("REFsb set %0d twice in one round of rank %0d", t_set, r));
           end
-          if ((round_done[r] | (4'b1 << t_set)) == 4'hF) begin
+          if (sr_ack[r]) begin
+            // a DRAM in self-refresh never gets the command
+          end else if ((round_done[r] | (4'b1 << t_set)) == 4'hF) begin
             round_done[r] <= '0;
             n_rounds[r]   <= n_rounds[r] + 1;
             if (measuring(r)) m_rounds[r] <= m_rounds[r] + 1;
@@ -537,6 +552,25 @@ module crn_tb_rank_chk
         C_RFMSB: n_rfmsb[r] <= n_rfmsb[r] + 1;
         default: n_vrr[r] <= n_vrr[r] + 1;
       endcase
+    end
+
+    // -------------------------------------------------------------------------
+    // Engine round against the DRAM's
+    // -------------------------------------------------------------------------
+    // Both follow the same handshakes (section 6.7), the engine's one cycle
+    // later. They may differ from a reset or enable of the rank until its
+    // start REFab, and in a self-refresh entered from DISABLED.
+    for (int k = 0; k < RANKS; k++) begin
+      if (!rst_n || (crn_tb.u_model.state[k] == S_DISABLED) ||
+          (crn_tb.u_model.state[k] == S_OPENING) || crn_tb.u_model.start_pend[k] ||
+          ((crn_tb.u_model.state[k] == S_SELF_REFRESH) && crn_tb.u_model.from_disabled[k])) begin
+        round_sync_from[k] <= cycle + 2;
+      end else if ((cycle >= round_sync_from[k]) &&
+                   (crn_tb.u_model.round_done[k] != dram_round_q[k])) begin
+        do_fail($sformatf("engine round %b of rank %0d differs from the DRAM round %b",
+                          crn_tb.u_model.round_done[k], k, dram_round_q[k]));
+      end
+      dram_round_q[k] <= round_done[k];
     end
 
     // -------------------------------------------------------------------------

@@ -39,6 +39,9 @@ module crn_tb_sched
   int                     inject_bank;
   int                     inject_row;
 
+  // Banks shown pending with nothing queued, so no ACT goes to them
+  logic [FLAT_BANKS-1:0]  pend_extra;
+
   // The lanes and the ready output are combinational, so everything they
   // read is written at the rising edge by the step below, never by a test
   // process. A write or a force from a test process makes the simulator
@@ -272,6 +275,7 @@ module crn_tb_sched
     urgent_count      = 0;
     urgent_target     = URGENT_MAX;
     pending_banks     = '0;
+    pend_extra        = '0;
     n_act             = 0;
     n_act_hit         = 0;
     n_attempt         = 0;
@@ -433,7 +437,7 @@ module crn_tb_sched
     if (traffic == TRAFFIC_HAMMER) begin
       queue[hammer_bank] = (hammer_left > 0) ? 1 : 0;
     end
-    for (int b = 0; b < FLAT_BANKS; b++) pend[b] = queue[b] > 0;
+    for (int b = 0; b < FLAT_BANKS; b++) pend[b] = (queue[b] > 0) || pend_extra[b];
     pending_banks <= pend;
 
     // Candidates for the next cycle
