@@ -72,6 +72,8 @@ random_bytes() {
 pick() {
   local kind=$1 n=$2
   shift 2
+  # shuf -n 0 exits unread, which pipefail would take as a failure
+  ((n > 0)) || return 0
   candidates "$kind" "$@" | grep -vxF -f <(drawn; echo "-") \
     | shuf -n "$n" --random-source=<(random_bytes)
 }

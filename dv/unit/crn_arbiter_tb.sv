@@ -381,7 +381,8 @@ module crn_arbiter_tb;
   int unsigned                  late_pulses;
   int unsigned                  loads;
   int unsigned                  priority_checks;
-  int unsigned                  source_issues   [SOURCES];
+  int unsigned                  set_window_checks;
+  int unsigned                  source_issues     [SOURCES];
 
   task automatic check_cycle();
     snap_t now;
@@ -1107,19 +1108,115 @@ module crn_arbiter_tb;
     end
   endtask
 
+  // Per-bank mode: a set command of rank 0 waits out another set's window
+  // and is presented once the window has ended, within the two-cycle pipeline
+  task automatic set_window_pair(input cmd_e first_cmd, input cmd_e second_cmd, input int window);
+    cfg_t c;
+    int   first_source;
+    int   second_source;
+    int   first_id;
+    int   second_id;
+    int   handshake;
+    int   window_end;
+    int   latest;
+    int   presented;
+
+    c = cfg_bus.active[0];
+    c.ref_per_bank = 1'b1;
+    c.trfc_sb = WINDOW_WIDTH'(window);
+    c.trfm_sb = WINDOW_WIDTH'(window + 5);
+    cfg_bus.active[0] = c;
+    idle_sources();
+    wait_cycles(4);
+
+    // First command, set 0
+    first_source = source_of(first_cmd, '0);
+    cand[first_source] = make_cand(first_source, CLASS_DUE, first_cmd, set_banks(SET_WIDTH'(0)));
+    first_id = cand[first_source].id;
+    handshake = -1;
+    /* verilator unroll_disable */
+    for (int k = 0; k < 8 && handshake < 0; k++) begin
+      run_cycle();
+      if (issued[first_id]) handshake = cycle - 1;
+    end
+    if (handshake < 0) begin
+      fail($sformatf("%s of set 0 not issued with ready high", first_cmd.name()));
+      return;
+    end
+
+    // Second command, set 1, shown from h + 2 as a refresh source allows
+    run_cycle();
+    second_source = source_of(second_cmd, '0);
+    cand[second_source] = make_cand(second_source, CLASS_DUE, second_cmd, set_banks(SET_WIDTH'(1)));
+    second_id = cand[second_source].id;
+    window_end = handshake + int'(window_of(0, first_cmd));
+    latest = ((window_end > cycle) ? window_end : cycle) + 2;
+    presented = -1;
+    /* verilator unroll_disable */
+    while (presented < 0 && cycle <= latest) begin
+      if (issue_bus.req_valid && int'(issue_bus.req_row) == second_id) begin
+        presented = cycle;
+      end else begin
+        run_cycle();
+      end
+    end
+    if (presented < 0) begin
+      fail($sformatf(
+           "%s of set 1 not presented by cycle %0d, %s window of %0d cycles from cycle %0d",
+           second_cmd.name(),
+           latest,
+           first_cmd.name(),
+           window_of(
+               0, first_cmd
+           ),
+           handshake
+           ));
+    end else if (presented < window_end) begin
+      fail($sformatf(
+           "%s of set 1 presented in cycle %0d, window ends in cycle %0d",
+           second_cmd.name(),
+           presented,
+           window_end
+           ));
+    end
+    set_window_checks++;
+    wait_cycles(window + 12);
+    if (!issued[second_id]) begin
+      fail($sformatf("%s of set 1 never issued", second_cmd.name()));
+    end
+  endtask
+
+  task automatic directed_set_window();
+    int windows[3] = '{int'(WINDOW_MIN), 63, 400};
+    ready_mode   = 0;
+    auto_sources = 1'b0;
+    /* verilator unroll_disable */
+    foreach (windows[w]) begin
+      set_window_pair(CMD_REFSB, CMD_REFSB, windows[w]);
+      set_window_pair(CMD_REFSB, CMD_RFMSB, windows[w]);
+      set_window_pair(CMD_RFMSB, CMD_REFSB, windows[w]);
+      set_window_pair(CMD_RFMSB, CMD_RFMSB, windows[w]);
+    end
+    if (set_window_checks != 4 * $size(windows)) begin
+      fail($sformatf(
+           "%0d set window pairs checked, expected %0d", set_window_checks, 4 * $size(windows)));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    errors          = 0;
-    cycle           = 0;
-    next_id         = 1;
-    handshakes      = 0;
-    replacements    = 0;
-    promotions      = 0;
-    late_pulses     = 0;
-    loads           = 0;
-    priority_checks = 0;
+    errors            = 0;
+    cycle             = 0;
+    next_id           = 1;
+    handshakes        = 0;
+    replacements      = 0;
+    promotions        = 0;
+    late_pulses       = 0;
+    loads             = 0;
+    priority_checks   = 0;
+    set_window_checks = 0;
     /* verilator unroll_disable */
     for (int s = 0; s < SOURCES; s++) begin
       source_issues[s] = 0;
@@ -1238,6 +1335,16 @@ module crn_arbiter_tb;
         directed_replace();
         directed_urgent();
         directed_back_to_back();
+      end
+      "arbiter_set_window": begin
+        /* verilator unroll_disable */
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          cfg_t c;
+          c = cfg_bus.active[r];
+          c.rfm_all_bank = 1'b0;
+          cfg_bus.active[r] = c;
+        end
+        directed_set_window();
       end
       default: begin
         fail($sformatf("unknown test %s", test));
