@@ -118,6 +118,25 @@ module crn_sched_bank_table_sva
     a_rank_pre_not_idle :
     assert property (@(posedge clk) disable iff (!rst_n) !(rank_pre_ready[r] && rank_idle[r]));
 
+    // With no bank of the rank open, PREab readiness comes from banks
+    // closing by auto-precharge, each in the one cycle before its point, so
+    // it never lasts two cycles
+    logic rank_pre_closed;
+    logic rank_pre_closed_q;
+
+    assign rank_pre_closed = rank_pre_ready[r] && (open[r*BANKS+:BANKS] == '0);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rank_pre_closed_q <= 1'b0;
+      end else begin
+        rank_pre_closed_q <= rank_pre_closed;
+      end
+    end
+
+    a_rank_pre_point :
+    assert property (@(posedge clk) disable iff (!rst_n) !(rank_pre_closed && rank_pre_closed_q));
+
     for (genvar s = 0; s < REFRESH_SETS; s++) begin : g_set
       localparam logic [BANKS-1:0] SET_MASK = SET0_BANKS << s;
 
