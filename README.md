@@ -12,8 +12,8 @@ and, in the tracker build, follows hot rows and issues victim-row refresh (VRR).
 It hands commands to the command scheduler over one valid/ready port and drives
 a per-bank blocked mask back to it. Registers sit on APB4.
 
-The engine's RTL in this revision is release 1.0. Section 7 gives its checks
-and the targets it misses. Beside it stands the first companion block, the
+The engine's RTL in this revision is release 1.0 with the repairs of section
+7. Section 7 gives its checks and the targets it misses. Beside it stands the first companion block, the
 DDR5 command scheduler `crn_sched` (section 9), usable alone or with the
 engine.
 
@@ -74,7 +74,8 @@ and `dv/tests/long.txt`.
   held and queued mitigations across self-refresh, disable, TRK_EN and commits
   (section 11.8 of the interface specification).
 - APB4 registers with a shadow set loaded at round boundaries, range checks,
-  sticky errors with first-offender capture, interrupt and per-rank command
+  a refresh rule that refuses TREFI and window sets in which refresh cannot
+  keep up at 2x (section 8.3 of the interface specification), sticky errors with first-offender capture, interrupt and per-rank command
   counters. The C header is `sw/crn_regs.h`.
 
 ## 3. Builds and targets
@@ -186,24 +187,28 @@ the release run apart from the simulator's closing lines.
 | rows over the device threshold, the same at TRK_GAP 255 | none | none (largest count 833 and 797) | `make coverage`, hot_rows_gap_max |
 | VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.0000 % and 0.0007 % mean, 0.046 % worst bank (seeds 1 and 2) | `make coverage`, vrr_overhead |
 | VRR bank-busy time, uniform random traffic, 1.89 ACT per cycle (the scheduler model's highest rate) | under 1 % | 0.0007 % and 0.0014 % mean, 0.046 % worst bank (seeds 1 and 2) | `make coverage`, vrr_overhead_max |
-| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (843 of 843), 100.0 % branches (328 of 328) | `make coverage` |
-| line and branch coverage of the RTL, tracker build | 90 % each | 99.8 % lines (1,133 of 1,135), 99.5 % branches (412 of 414) | `make coverage` |
+| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (853 of 853), 100.0 % branches (325 of 325) | `make coverage` |
+| line and branch coverage of the RTL, tracker build | 90 % each | 99.8 % lines (1,143 of 1,145), 99.5 % branches (409 of 411) | `make coverage` |
 | cover points of `doc/test_plan.rst` | every point hit | 76 of 76 hit, 2 more listed unreachable with their reason | `make coverage` |
-| mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 25 killed, 4 proved equivalent, 1 waived (m30) | `make mutants` |
+| mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 26 killed, 3 proved equivalent, 1 waived (m30) | `make mutants` |
 | proofs | every task passes | 57 of 57 SymbiYosys tasks, and 15 of 15 simulator runs of their SVA | `make formal` |
-| setup slack at 480 MHz, ASAP7 slow corner, base build, estimate after repair | >= 0 | +7.8 ps, 38,904 cells | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, tracker build, estimate after repair | >= 0 | +0.3 ps, 118,026 cells | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, base build, ideal clocks before repair | >= 0 | -43.1 ps (missed) | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, tracker build, ideal clocks before repair | >= 0 | -35.0 ps (missed) | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build, estimate after repair | >= 0 | -44.2 ps (missed), 38,516 cells, 5,568 registers | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build, estimate after repair | >= 0 | -68.6 ps (missed), 118,117 cells, 18,933 registers | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build, ideal clocks before repair | >= 0 | -3.1 ps (missed) | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build, ideal clocks before repair | >= 0 | -85.4 ps (missed) | `make synth` |
 
 Synthesis reports two figures: its estimate with layout wires after its
-repair step, and the ideal-clock slack of the netlist before repair. The
-tracker build's worst path before repair ran through the VRR eligibility of
-the accounting unit into the victim generator (-203.5 ps in revision 0.9). It
-now leaves the accounting unit from a register and enters the victim
-generator as a one-hot mask, and the worst paths of both builds lie in the
-base logic (`doc/layout.rst` section 2). The base build and both tracker units
-have positive setup slack at both corners after layout (section 6).
+repair step, and the ideal-clock slack of the netlist before repair. Both
+builds miss 480 MHz in both, under the constraints of section 2.1 of the
+interface specification (clock uncertainty, port drive and load, and the
+budgets of the paths that cross the engine and the scheduler). The
+estimate's worst paths end at `req_valid`, through its gate with `rst_n`,
+and at `blocked`, whose budgets are 20 % and 16.5 % of the period. Before
+repair the base build's worst path runs from the refresh event register
+through two adder chains to the bank guard, and the tracker build's from a
+table pipeline's register-file read into its maximum-count tree
+(`doc/layout.rst` section 2). The base build and both tracker units have
+positive setup and hold slack at both corners after layout (section 6).
 
 ## 6. Layout and netlist checks
 
@@ -214,20 +219,23 @@ and the victim generator of one rank. The four copies of each differ only in
 their rank number, and the rest of the tracker build is the base logic.
 `doc/layout.rst` gives the reasons and where this stops holding. Every run
 uses `syn/pnr/config.mk` and `syn/crn.sdc`, 480 MHz, with separate minimum and
-maximum delays on every port.
+maximum delays on every port, a clock uncertainty of 50 ps for setup and 20 ps
+for hold, a driving cell on every input and a load on every output.
 
 The figures of the runs are listed below. Slack is the worst over all paths.
 
 | Run | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|
-| base | 43,346 | 5,542.3 | +366.8 ps | +65.7 ps | +632.4 ps | +29.2 ps | 0 | 0 |
-| trk_pipe | 12,625 | 2,917.3 | +327.6 ps | +45.8 ps | +592.4 ps | +19.3 ps | 0 | 0 |
-| vrr_gen | 6,329 | 800.2 | +139.4 ps | +71.5 ps | +589.1 ps | +23.6 ps | 0 | 0 |
+| base | 42,915 | 5,521.4 | +6.1 ps | +43.8 ps | +117.2 ps | +8.5 ps | 0 | 0 |
+| trk_pipe | 13,637 | 3,011.8 | +64.9 ps | +41.6 ps | +450.1 ps | +7.3 ps | 0 | 0 |
+| vrr_gen | 6,461 | 816.7 | +116.9 ps | +63.9 ps | +518.2 ps | +19.2 ps | 0 | 0 |
 
 The pass criteria are every net routed, no router DRC violation and no
-negative setup or hold slack at either corner. Every run meets them. One run
-of `make pnr` on this revision produced every figure above, with the
-equivalence proofs, in 272 seconds on six cores.
+negative setup or hold slack at either corner. Every run meets them, with the
+smallest margins +6.1 ps of WC setup (base, at `blocked`) and +7.3 ps of BC
+hold (trk_pipe). One run of `make pnr` on this revision produced every figure
+above, with the equivalence proofs, in 117 seconds, the three layouts side by
+side at four threads each.
 
 | Check | Target | Result |
 |---|---|---|
@@ -237,29 +245,36 @@ equivalence proofs, in 272 seconds on six cores.
 
 ## 7. Release status
 
-Release 1.0 is the engine's RTL in this revision. A release needs every
-feature, no known data corruption or hang, and the release checks run on the
-release revision. Every feature of section 2 is built in both builds. The one
-known case of wrong refresh, a same-bank set repeated within the DRAM's round
-after a reset of the engine alone, is fixed by the start REFab (design review
-L4), and no known issue of section 8 corrupts data or hangs. `make synth` on
-both builds, `make pnr` with its equivalence proofs and `make netlist-checks`
-ran on the release revision, with the results of sections 5 and 6. The
-engine's RTL has not changed since.
+Release 1.0 is the engine's RTL before this revision, which repairs it. In
+release 1.0 a refresh could be loaded for a rank in the cycle in which the
+rank settled, and was then handshaken with `sr_ack` high or for a disabled
+rank (in per-bank mode the engine's round kept a set that the DRAM never
+got). A commit's new set governed the refresh class a cycle late, CREDIT
+took PULLIN_MAX 0, a set in which refresh cannot keep up at 2x could drop
+credit at the balance's clamp, and `req_valid` stayed high in the first
+cycle with `rst_n` low. Each of these has a test in `dv/tests/list.txt`
+(`rep_*`, `unit:crn_regs_header_tb`) that failed on release 1.0 and passes
+on this revision.
+
+A release needs every feature, no known data corruption or hang, and the
+release checks run on the release revision. Every feature of section 2 is
+built in both builds, and no known issue of section 8 corrupts data or
+hangs. `make synth` on both builds, `make pnr` with its equivalence proofs,
+`make netlist-checks` and `make test-long` ran on this revision from a clean
+export of it, with the results of sections 5 and 6.
 
 The release checks are `make synth`, `make pnr`, `make netlist-checks` and,
 since the scheduler's tests joined CI, `make test-long`. The two 64 ms tests
-left per-landing CI because, with the scheduler's tests, its system test and
-its mutants added, a CI run would pass 100 minutes on a 2-core machine with
-them: they take about 2,800 s of processor time together, about 23 minutes of
-two cores. They passed on the release revision (section 5) and were not rerun
-on this revision.
+left per-landing CI because a CI run on a 2-core machine is close to its
+100-minute limit without them. In this revision's run they took 704 s of
+processor time together, and each counted exactly 8,192 refreshes (or
+rounds) on every rank (section 5).
 
 Three targets of the engine are missed and listed in section 8: the 2 % limit
 on ACT requests blocked by refresh at 2x in per-bank mode, 480 MHz in
-synthesis with ideal clocks before repair (both builds meet it in the estimate
-after repair, and the base build and the tracker units after layout), and a
-CI run of 75 minutes on a 2-core machine. The scheduler is not released; its
+synthesis, with ideal clocks before repair and in the estimate after repair
+(the base build and the tracker units meet it after layout), and a CI run of
+75 minutes on a 2-core machine. The scheduler is not released; its
 state is in section 9.
 
 The table gives the runs of `.ci/run` on a clean clone with an empty HOME,
@@ -286,7 +301,9 @@ on cores 2 to 7 and on cores 0 and 1, so each slowed the other for the first
 ## 8. Known issues
 
 Each line gives the issue and its reason. Tests that fail for a listed reason
-stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
+stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`, each
+with the failure text that it expects. Any other failure of such a run is
+counted as a failure.
 
 - `per_bank_reads_2x` fails the 2 % limit on ACT requests blocked by refresh:
   2.987 % and 2.929 % (base, seeds 1 and 2) and 2.334 % (tracker, seed 1). No
@@ -296,16 +313,23 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   cannot be foreseen, and they alone come to about 2.8 % of ACT requests at 2x
   (1.4 % at 1x) whatever set is chosen. Postponing a due REFsb until a set has
   nothing pending (section 6.4 of the interface specification) did not move
-  the figure.
-- Neither build meets 480 MHz in `make synth` with ideal clocks before repair:
-  -43.1 ps (base) and -35.0 ps (tracker), against +7.8 ps and +0.3 ps in the
-  estimate after repair, and positive setup slack at both corners after
-  layout (section 6). The tracker build's earlier worst path through `vrr_ok`
-  was removed in two steps (from -203.5 ps to -80.7 ps to -35.0 ps). The
-  remaining worst paths are the credit timer's accumulator wrap, a 24-stage
-  carry chain (base), and the accounting unit's issue event through two adder
-  chains to the guard's blocked register (tracker). `doc/layout.rst` section
-  3 gives the paths.
+  the figure. The test reports a missed figure only after every other check
+  of the run has passed (the end-of-run register, credit and tracker checks
+  included), so its known-issue entry, which expects the figure's message,
+  excuses nothing else.
+- Neither build meets 480 MHz in `make synth`: -44.2 ps (base) and -68.6 ps
+  (tracker) in the estimate after repair, -3.1 ps and -85.4 ps with ideal
+  clocks before repair, against positive setup and hold slack at both
+  corners after layout (section 6). The estimate's worst paths are the
+  request port and `blocked`, each a register and one or two gates to a port
+  budgeted at 20 % and 16.5 % of the period (section 2.1 of the interface
+  specification), timed in synthesis with 80 ps of setup uncertainty. Before
+  repair the base build's worst path runs from the accounting unit's refresh
+  event register, a net of fan-out 64, through two adder chains to the
+  guard's blocked register, and the tracker build's from a table pipeline's
+  register-file read into its maximum-count tree, a path that the table
+  pipeline synthesized alone meets with +59.3 ps. `doc/layout.rst` section 2
+  gives the paths.
 - Six inputs of the tracker units are not driven straight from a register in
   the full build, and their arrival at the unit pins was not measured, so the
   625 ps input delay of the unit layout runs is not justified by a
@@ -322,9 +346,21 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   margin and say little about the cost of a VRR. With TRK_GAP = 0 the
   arithmetic of the test gives about 2.2 % at the highest rate, which was not
   run.
-- `refresh_pullin_zero` (refresh unit testbench) fails. It drives
-  PULLIN_MAX = 0, which the register unit refuses, because settling from a
-  balance of 1 ends at -3.
+- `refresh_pullin_zero` (refresh unit testbench) fails. It drives the credit
+  timer directly with PULLIN_MAX = 0, which the register unit refuses, and
+  the timer pulls rank 0 in to a balance of -1, below the zero pull-in limit,
+  where `a_owed_bounded` stops the run.
+- The register unit's refresh rule (section 8.3 of the interface
+  specification) rests on an argument and on runs at its exact edges (four
+  ranks at 2x, RFM always waiting, urgent requests taken in their 48th cycle,
+  300,000 cycles, balance at most 14 and ages at most 18 against limits of 16
+  and 20). Those edge runs were made once and are not in the test list, and
+  no proof shows that the balance stays bounded under the rule.
+- In the tracker build `rep_pullin_zero` and `rep_credit_rule`, which enable
+  no rank, stop making progress at cycle 0 and end at the runner's time limit
+  instead of the cycle watchdog. They are listed for the base build only. The
+  cause, probably the tracker's hot-row set-up with TRK_EN clear, was not
+  found.
 - The two 64 ms tests run in the team simulator only (`make test-long`).
   Measured side by side on the testbench of release 1.0, a plain Verilator
   build ran them about five times slower than the simulator (176 s against
@@ -362,10 +398,12 @@ stay in `dv/tests/list.txt` and are named in `dv/tests/known_issues.txt`.
   the table pipeline at counts below 16; at full scale they did not finish.
   The proofs and their reductions are listed in `formal/README.rst`.
 - Coverage exclusions, each with its reason, are in
-  `dv/coverage/exclusions.txt`. The balance saturation at 127 and the age
-  saturation at 63 in the credit timer are reachable only by a scheduler that
-  breaks the urgent rule for many slots, and the specification gives no value
-  for them.
+  `dv/coverage/exclusions.txt`. The register unit refuses every set that
+  breaks the refresh rule of section 8.3 of the interface specification, so
+  with a scheduler that keeps the urgent rule the balance stays within 16 and
+  every age within 20. The balance saturation at 127 and the age saturation
+  at 63 in the credit timer are reached only by a scheduler that breaks the
+  urgent rule for many slots, and the specification gives no value for them.
 - The gate-level checks run without timing on typical-corner cell models, one
   test and one seed, without the bound assertions.
 - CI did not fit a 2-core machine in 75 minutes on the engine revision before
@@ -484,14 +522,14 @@ Each figure names the make target and test that measured it.
 | first cycle of `rank_closed` after `rank_stop` | the cycle of section 8 of the specification | exact for an idle rank, an open bank (TRP after its PREab), a maintenance request and a queued entry passed over by the pick | `make test-sched`, rank_closed_stop, rank_closed_passed_over |
 | late kill, `blocked` high in the ACT's issue cycle alone | ACT dropped, then issued three cycles later | 4 of 4 ACTs dropped and issued three cycles later, each counted by the reference model | `make test-sched`, late_kill_seen |
 | late kill with the engine, forced refreshes at FORCE_LEVEL 1 under traffic, 60,000 cycles | at least one seen at the ports | 12 late kills, no empty row slot without a cause | `make test-sys`, late_kill (base build) |
-| scheduler test list | every test passes | 71 passed, 0 failed | `make test-sched` |
+| scheduler test list | every test passes | 78 passed, 0 failed | `make test-sched` |
 | system test list, both engine builds | every test passes | 13 passed, 0 failed | `make test-sys` |
 | scheduler mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 27 killed, 1 proved equivalent, 2 waived (m24, m27) | `make mutants-sched` |
 | Murphi models | no error, each under 5 minutes | both pass: ordering 3,583,547 states in 4 min 39 s, pipeline 823,408 states in 3 min 30 s | `make model` |
 | line and branch coverage of `rtl/sched/` | 90 % each, every file | 99.8 % of lines (895 of 897), 99.7 % of branches (337 of 338), every file above 90 %, from 47 of the 48 top-level tests of the list (section 9.6) | `make coverage-sched` with `SCHED_COV_LIST` holding those tests (outside CI) |
-| proofs of the queues (DEPTH 4, with the hazard unit) and the bank table (full size) | every property proved | 21 queue and 10 bank-table properties proved by k-induction, and their concurrent forms pass 15 runs in the simulator (`formal/README.rst`, section 7) | `make formal-sched` |
-| setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | +5.0 ps, 223,913 cells, 21,300 registers | `make synth-sched` |
-| setup slack at 480 MHz, ASAP7 slow corner, ideal clocks before repair | >= 0 | -353.7 ps (missed) | `make synth-sched` |
+| proofs of the queues (DEPTH 4, with the hazard unit) and the bank table (full size) | every property proved | 21 queue and 11 bank-table properties proved by k-induction, and their concurrent forms pass 15 runs in the simulator (`formal/README.rst`, section 7) | `make formal-sched` |
+| setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | -82.6 ps (missed), 225,641 cells, 21,684 registers | `make synth-sched` |
+| setup slack at 480 MHz, ASAP7 slow corner, ideal clocks before repair | >= 0 | -361.2 ps (missed) | `make synth-sched` |
 
 Synthesis reports its estimate with layout wires after repair and the
 ideal-clock slack before repair. Three paths were fixed in the RTL on the way
@@ -512,35 +550,37 @@ entry's row state and dependencies apart from the summaries of the entries it
 keeps and merges them after the flops, which keeps the request ports' address
 compare off the summary registers. The late kill's
 bank register is loaded from the queued row source ahead of the row-slot mux
-and qualified by the ACT flag in the issue cycle. The worst path left is the
-one of section 9.6.
+and qualified by the ACT flag in the issue cycle. Under the constraints of
+section 2.1 of the specification (clock uncertainty, port drive and load, the
+shares of the paths that cross the engine and the scheduler) the estimate's
+worst path runs from `maint_banks` to `maint_ready` within the scheduler's
+15 % share, and the worst path before repair from the issue stage's column
+rank register through the pick into the late kill's bank register
+(`act_select_q`).
 
 The units are laid out one by one with `make pnr-sched`, both queues at 16
 entries through their DEPTH parameter (`doc/sched/layout.rst`). The runs
-below were made on the RTL before the timing changes above and the split of
-the register unit, and the bank table and the top's own logic are not laid
-out. Slack is the worst over all paths.
+below were made on this revision's RTL and constraints, and the bank table
+and the top's own logic are not laid out. Each layout wrapper drives every
+input of its unit from a port and brings every output to one. Slack is the
+worst over all paths.
 
 | Run | Cells | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-| read queue, 16 entries | 45,711 | +9.8 ps | +89.9 ps | +422.9 ps | +40.7 ps | 0 | 0 | proved |
-| write queue, 16 entries | 45,676 | +40.1 ps | +71.2 ps | +441.0 ps | +34.0 ps | 0 | 0 | proved |
-| pick | 11,460 | +93.1 ps | +43.1 ps | +472.9 ps | +16.5 ps | 0 | 0 | proved |
-| hazard | 14,129 | +106.0 ps | +18.2 ps | +472.9 ps | +9.5 ps | 0 | 0 | proved |
-| registers | 3,729 | +107.6 ps | +54.9 ps | +697.8 ps | +17.5 ps | 0 | 0 | proved |
-| maintenance | 3,687 | +145.4 ps | +47.3 ps | +504.6 ps | +14.1 ps | 0 | 0 | proved |
-| issue | 2,146 | -77.1 ps (missed) | +37.9 ps | -37.3 ps (missed) | +11.2 ps | 0 | 0 | proved |
+| read queue, 16 entries | 46,625 | -54.5 ps (missed) | +69.4 ps | +370.3 ps | +21.5 ps | 0 | 0 | proved |
+| write queue, 16 entries | 46,855 | -51.8 ps (missed) | +71.1 ps | +363.7 ps | +23.7 ps | 0 | 0 | proved |
+| pick | 12,290 | +75.6 ps | +36.9 ps | +437.2 ps | +8.1 ps | 0 | 0 | proved |
+| hazard | 13,844 | +64.8 ps | +34.3 ps | +420.3 ps | +6.8 ps | 0 | 0 | proved |
+| registers | 3,797 | +65.1 ps | +58.0 ps | +625.2 ps | +14.1 ps | 0 | 0 | proved |
+| maintenance | 4,712 | +84.4 ps | +58.3 ps | +441.3 ps | +9.6 ps | 0 | 0 | proved |
+| issue | 3,255 | +33.6 ps | +40.4 ps | +150.3 ps | +6.8 ps | 0 | 0 | proved |
 
-The issue unit missed setup on the reset gate of `maint_ready` and
-`act_valid`, because `rst_n` had the 30 % input delay of every input against
-the 70 % output delay of these ports. `syn/sched.sdc` now gives `rst_n` the
-10 % of `blocked`, as it leaves the reset synchronizer's flop. With that
-constraint and this revision's RTL the issue unit's run gives 1,497 cells,
-WC setup +51.9 ps and hold +36.7 ps, BC setup +184.2 ps and hold +9.8 ps, no
-unrouted net and no router DRC violation, but its equivalence check ended
-undecided (exit 2): the 128 registers of the late kill's bank copy found no
-partner in the routed netlist. The run therefore fails, and the cause has
-not been found.
+Both queues miss setup at WC on a path from a mask of the pick through the
+queue to its column candidate (`cand_inelig_banks[95]` and
+`cand_block_col_banks[104]` to `cand_col_valid`), which has 40 % of the
+period between unit ports. The issue unit, whose inputs all have a minimum
+delay of zero, needs a second hold repair after the clock tree with a higher
+buffer cap (`syn/pnr/hold_repair.tcl`), and then meets hold at both corners.
 
 The system test connects the engine and the scheduler by name, with the
 scheduler's DRAM model, front end and reference model and the engine's rank
@@ -570,28 +610,25 @@ forced refreshes whose drain kills an ACT in flight (late_kill).
 
 Each line gives the issue and its reason.
 
-- 480 MHz is met in `make synth-sched` only in the estimate after repair, by
-  +5.0 ps, and missed with ideal clocks before repair by -353.7 ps. The
-  worst endpoints are now the allocation-class counters (HIT, MISS): a
-  request port's rank and bank select the bank's open row in the hazard
-  unit, the row compare gives the new entry's class, and the class selects
-  the counter's next value. Counting the classes from a registered copy
-  would shorten it, but shows them in the counters a cycle later than
-  section 13.5 of the specification gives, so it needs a change of the
-  specification. The path from MAINT_DEFER through the maintenance unit's
-  defer compare, the held banks, entry eligibility and the oldest-ready row
-  choice into the row-slot register is the next one. Both figures move
-  between runs of slightly different RTL, the ideal-clock one by up to a few
-  hundred picoseconds, because it times large fan-out nets without buffers.
+- 480 MHz is missed in `make synth-sched`: -82.6 ps in the estimate after
+  repair and -361.2 ps with ideal clocks before repair. The estimate's worst
+  path runs from the maintenance request port to `maint_ready` within the
+  scheduler's 15 % share of the request path (section 2.1 of the
+  specification), timed with 80 ps of setup uncertainty, and `blocked` to
+  `act_valid` misses by -2.2 ps within its 18.5 %. Before repair the worst
+  endpoints are the late kill's bank register (`act_select_q`), reached from
+  the issue stage's column rank register through the pick's masks and the
+  row choice. The ideal-clock figure moves between runs of slightly
+  different RTL by up to a few hundred picoseconds, because it times large
+  fan-out nets without buffers.
 - Layout is run unit by unit (section 9.5) and not for the whole block. The
   bank table and the top's own logic are not laid out, because the bank
   table's size follows the package geometry and has no parameter. The queues
   run at 16 entries, whose paths are shorter than those of 32. The budgets at
   the unit ports (30 % of the period on each side) are not measured, and no
-  run times a path that crosses units. Six of the runs used the RTL before
-  this revision's timing changes and register split. The issue unit's run on
-  this revision meets timing but its equivalence check is undecided
-  (section 9.5).
+  run times a path that crosses units. Both queues at 16 entries miss setup
+  at WC by up to 54.5 ps on a path from the pick's masks to the column
+  candidate (section 9.5). The other five units meet every criterion.
 - Under a full write queue read mode gives way to WR_HIGH after one read
   (section 6.7 of the specification, the fix of the read starvation that the
   ordering model found), so in the random tests with a steady write stream the
@@ -624,9 +661,19 @@ Each line gives the issue and its reason.
   section 5). The one branch not reached is the target decode of the
   maintenance codes 5 to 7, which section 7.1 of the specification says the
   engine never presents.
+- The bank table counts, in the auto-precharge point, an RD or WR issued
+  before the bank's last ACT, where section 5.5 of the specification counts
+  only those since that ACT. It can only make the point later than
+  specified, and only after a timing write that raises TRTP or TWR while
+  the bank is closed. No test covers it.
+- Mutant m04 of `dv/sched/mutants/table.tsv` (the tWR term of the bank
+  table's auto-precharge point compared with > instead of >=) reaches no
+  port of the scheduler. It is killed by `rep_ap_exact` only through the
+  bank table checker's `a_rank_pre_point`, an assertion on the bank table's
+  PREab readiness (`dv/sched/mutants/README.rst`, section 5).
 - The proofs (`formal/README.rst`, section 7) cover the queues at DEPTH 4 and
-  the bank rules tRCD, tRP, tRAS, tRTP, tWR, tRC and tFAW of one bank at a
-  time. Progress within the bound of section 11.2 of the specification is
+  the bank rules tRCD, tRP (with the auto-precharge point), tRAS, tRTP, tWR,
+  tRC and tFAW of one bank at a time. Progress within the bound of section 11.2 of the specification is
   not proven, a queue proof at DEPTH 8 did not finish in 5 minutes, and the
   row state, the pick's masks, tRRD, tREFSBRD, the column rules and the rank
   switch have no proof. A tRC limit one cycle short is caught only by the
