@@ -31,9 +31,8 @@ pnr-sched`` runs all of this, and ``syn/pnr/figures.py`` prints the figures.
 2. Runs
 =======
 
-The whole block is 227,494 cells in ``make synth-sched`` on that revision
-(223,913 on the current RTL), far above the
-40,000 cells that a run takes whole. A queue is above that size alone: at 16
+The whole block is 225,641 cells in ``make synth-sched`` on this revision,
+far above the 40,000 cells that a run takes whole. A queue is above that size alone: at 16
 entries it already takes 38,788 cells, and its age matrix and same-bank pairs
 grow with the square of the depth. The five smaller units are laid out one by
 one, and both queues at a reduced depth. The table below lists the runs.
