@@ -57,6 +57,39 @@ postpone_max_commit     a commit to POSTPONE_MAX 2 and FORCE_LEVEL 4 while  LATE
                         per-bank mode                                       waiting request, the balance back under the limit
 ======================  ==================================================  ====================================================
 
+1.2 Repair tests
+----------------
+
+The following tests hold cases in which release 1.0 broke a rule of the
+interface specification or stopped on a checker with legal input. Each runs
+on the base build with seed 1, and those marked (T) also on the tracker build.
+
+========================  ================================================  ==================================================
+Test                      Stimulus                                          Checked
+========================  ================================================  ==================================================
+rep_settle_load_sr (T)    all-bank, a pulled-in rank whose ``sr_req`` is    no request of the rank from the cycle ``sr_ack``
+                          seen -2 to +2 cycles around a pull-in slot        rises until it is ACTIVE again (3.3, 7.3)
+rep_settle_load_pb        the same in per-bank mode at 2x                   no REFsb with ``sr_ack`` high, and the engine's
+                                                                            round equal to the DRAM's (6.7)
+rep_settle_load_disable   RANK_EN cleared around a pull-in slot             no request to a DISABLED rank (3.3, 7.2)
+(T)
+rep_commit_force_level    a commit lowering FORCE_LEVEL to 2 at balance 3   drained in *L* + 2, forced REFab shown in *L* + 3
+                                                                            (4.3, 6.2, 8.1)
+rep_commit_pullin_class   a commit lowering PULLIN_MAX to 1 at balance -4   no pull-in candidate or request after the load
+(T)                       as a pull-in becomes allowed                      (6.3, 8.1)
+rep_pullin_zero           CREDIT writes with PULLIN_MAX 0                   PSLVERR and CREDIT unchanged (8.3)
+rep_credit_rule           writes on both sides of every edge of the         PSLVERR exactly where the refresh rule is broken,
+                          refresh rule                                      with a read-back after each (8.3)
+rep_req_reset_gate (T)    ``rst_n`` falls while a request waits and         ``req_valid`` low in every cycle with ``rst_n``
+                          ``req_ready`` is high                             low (3.2)
+rep_commit_trefi_low      a commit lowering TREFI below two ranks'          one slot a cycle until each accumulator is below,
+                          accumulators                                      OWED against the model (6.1)
+rep_commit_mode_forced    a commit to all-bank mode loading while a         the load taken, the forced refresh a REFab (6.7,
+                          per-bank rank is forced                           8.1)
+rep_commit_pullin_low     a commit lowering PULLIN_MAX while the balance    no error, the balance never falls below where it
+                          is at -16                                         was while it is below the new limit (6.2, 8.1)
+========================  ================================================  ==================================================
+
 2. Coverage
 ===========
 
