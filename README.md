@@ -13,9 +13,9 @@ It hands commands to the command scheduler over one valid/ready port and drives
 a per-bank blocked mask back to it. Registers sit on APB4.
 
 The engine's RTL in this revision is release 1.0 with the repairs of section
-7. Section 7 gives its checks and the targets it misses. Beside it stands the first companion block, the
-DDR5 command scheduler `crn_sched` (section 9), usable alone or with the
-engine.
+7. Section 7 gives its checks and the targets it misses. Beside it stands the
+first companion block, the DDR5 command scheduler `crn_sched` (section 9),
+usable alone or with the engine.
 
 The interface, registers and every ordering rule are specified in
 `doc/interface.rst`. The hot-row tracker and its activation bound are described
@@ -75,7 +75,8 @@ and `dv/tests/long.txt`.
   (section 11.8 of the interface specification).
 - APB4 registers with a shadow set loaded at round boundaries, range checks,
   a refresh rule that refuses TREFI and window sets in which refresh cannot
-  keep up at 2x (section 8.3 of the interface specification), sticky errors with first-offender capture, interrupt and per-rank command
+  keep up at 2x (section 8.3 of the interface specification), sticky errors
+  with first-offender capture, interrupt and per-rank command
   counters. The C header is `sw/crn_regs.h`.
 
 ## 3. Builds and targets
@@ -291,12 +292,17 @@ reasons, and ran the 64 ms tests.
 | engine revision before the scheduler | 2 | 75 min 19 s | 8,590 s | 267 passed, 0 failed |
 | scheduler's first landing | 6 | 33 min 26 s | 9,690 s | 370 passed, 0 failed |
 | scheduler's first landing, with other jobs on the other six cores | 2 | 105 min 7 s | 12,107 s | 370 passed, 0 failed |
-| this revision, beside the 2-core run below | 6 | 42 min 27 s | 12,164 s | 393 passed, 0 failed |
-| this revision, beside the 6-core run above for its first 43 minutes | 2 | 96 min 19 s | 11,354 s | 393 passed, 0 failed |
+| scheduler's timing repair, beside the 2-core run below | 6 | 42 min 27 s | 12,164 s | 393 passed, 0 failed |
+| scheduler's timing repair, beside the 6-core run above for its first 43 minutes | 2 | 96 min 19 s | 11,354 s | 393 passed, 0 failed |
+| this revision, beside the 2-core run below | 6 | 22 min 50 s | 6,798 s | 416 passed, 0 failed |
+| this revision, beside the 6-core run above for its first 23 minutes | 2 | 55 min 55 s | 6,582 s | 416 passed, 0 failed |
 
-The two runs of this revision ran at the same time on one 8-core machine,
-on cores 2 to 7 and on cores 0 and 1, so each slowed the other for the first
-43 minutes. The 2-core run is 3 min 41 s under the 100-minute limit.
+The two runs of each of the last two revisions ran at the same time on one
+8-core machine, on cores 2 to 7 and on cores 0 and 1, so each slowed the
+other while both ran. The 2-core run of this revision is 44 min 5 s under
+the 100-minute limit. It took about 40 % less processor time than the
+previous revision's, with a similar amount of work, and the cause of the
+difference was not measured.
 
 ## 8. Known issues
 
@@ -679,9 +685,10 @@ Each line gives the issue and its reason.
   switch have no proof. A tRC limit one cycle short is caught only by the
   proof, because at the reset values tRC equals tRAS + tRP and no test gives
   tRC the last word.
-- CI on two cores is under its 100-minute limit by a thin margin: 96 min 19 s
-  in one run of this revision (section 7), with the machine's other cores
-  busy for part of it. Run-to-run scatter has not been measured. The largest
+- CI on two cores took 55 min 55 s in one run of this revision and 96 min 19 s
+  in one run of the revision before (section 7), each with the machine's
+  other cores busy for part of it. The difference was not explained, and
+  run-to-run scatter has not been measured. The largest
   parts of the scheduler's share are the system test's two builds and its
   1 ms runs, the scheduler mutants and the top-level testbench's build. The
   bank-table property checker is bound in every bank table, the system
