@@ -271,12 +271,13 @@ left per-landing CI because a CI run on a 2-core machine is close to its
 processor time together, and each counted exactly 8,192 refreshes (or
 rounds) on every rank (section 5).
 
-Three targets of the engine are missed and listed in section 8: the 2 % limit
-on ACT requests blocked by refresh at 2x in per-bank mode, 480 MHz in
+Two targets of the engine are missed and listed in section 8: the 2 % limit
+on ACT requests blocked by refresh at 2x in per-bank mode, and 480 MHz in
 synthesis, with ideal clocks before repair and in the estimate after repair
-(the base build and the tracker units meet it after layout), and a CI run of
-75 minutes on a 2-core machine. The scheduler is not released; its
-state is in section 9.
+(the base build and the tracker units meet it after layout). The aim of a CI
+run of 75 minutes on a 2-core machine, missed by earlier revisions, was met
+in the one 2-core run of this revision (55 min 55 s), with the 64 ms tests
+outside CI. The scheduler is not released; its state is in section 9.
 
 The table gives the runs of `.ci/run` on a clean clone with an empty HOME,
 each restricted to its cores with `taskset`. Processor time is user and system
@@ -412,14 +413,16 @@ counted as a failure.
   urgent rule for many slots, and the specification gives no value for them.
 - The gate-level checks run without timing on typical-corner cell models, one
   test and one seed, without the bound assertions.
-- CI did not fit a 2-core machine in 75 minutes on the engine revision before
-  the scheduler: `.ci/run` took 75 min 19 s on two cores (section 7), 19 s
-  over that aim, against 107 min 36 s for release 1.0. In that run the 64 ms
+- CI did not fit a 2-core machine in 75 minutes on the revisions before this
+  one. On the engine revision before the scheduler `.ci/run` took 75 min 19 s
+  on two cores (section 7), 19 s over that aim, against 107 min 36 s for
+  release 1.0. In that run the 64 ms
   tests ended after 45 minutes and the coverage step after 61, and the proofs
   and mutants, side by side, took the last 14 minutes. The 64 ms tests are
-  release checks now, and the scheduler's steps have joined CI (section 7
-  gives the runs of this revision). The seven engine unit testbenches are
-  still built at the default -Os.
+  release checks now, and the scheduler's steps have joined CI. This
+  revision's one 2-core run took 55 min 55 s (section 7), and how much runs
+  scatter has not been measured. The seven engine unit testbenches are still
+  built at the default -Os.
 
 ## 9. Command scheduler
 
