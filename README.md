@@ -658,9 +658,11 @@ Each line gives the issue and its reason.
   a stall of one bank, and it has no bounded-wait check. The ordering model
   takes about 4 min 40 s of its 5 min 30 s limit on a loaded machine.
 - Scheduler coverage is not part of CI. `make coverage-sched` runs the whole
-  list with coverage and reports it, but with it in place of `make
+  list with coverage and reports it, and with it in place of `make
   test-sched` a CI run would take about 4 minutes more of two cores by the
-  figures that follow, which the margin of the CI item below does not hold. Built without
+  figures that follow. It was left out while the 2-core margin was a few
+  minutes, and was not added in this revision, whose one 2-core run left
+  44 minutes (section 7). Built without
   optimization, the top-level testbench's coverage build and its 48 runs
   took 887 s of processor time, against about 470 s for its plain build and
   runs. On this revision's RTL only those 48 tests were run with coverage
