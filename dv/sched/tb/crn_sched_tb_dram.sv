@@ -527,33 +527,7 @@ module crn_sched_tb_dram
       for (int k = 0; k < 4; k++) timing_strobe[8*k+:8] = {8{crn_sched_tb.pstrb[k]}};
       timing_merged = (timing_word(tm_reg, timing_index) & ~timing_strobe) |
                       (crn_sched_tb.pwdata & timing_strobe);
-      case (timing_index)
-        0: begin
-          tm_reg.trcd = timing_merged[5:0];
-          tm_reg.trp  = timing_merged[13:8];
-          tm_reg.tras = timing_merged[21:16];
-          tm_reg.trc  = timing_merged[29:24];
-        end
-        1: begin
-          tm_reg.trrd_s   = timing_merged[5:0];
-          tm_reg.trrd_l   = timing_merged[13:8];
-          tm_reg.tfaw     = timing_merged[21:16];
-          tm_reg.trefsbrd = timing_merged[29:24];
-        end
-        2: begin
-          tm_reg.trtp   = timing_merged[5:0];
-          tm_reg.twr    = timing_merged[13:8];
-          tm_reg.tccd_s = timing_merged[21:16];
-          tm_reg.tccd_l = timing_merged[29:24];
-        end
-        3: begin
-          tm_reg.tccd_l_wr = timing_merged[5:0];
-          tm_reg.twtr_s    = timing_merged[13:8];
-          tm_reg.twtr_l    = timing_merged[21:16];
-          tm_reg.trtw      = timing_merged[29:24];
-        end
-        default: tm_reg.trtrs = timing_merged[5:0];
-      endcase
+      tm_reg = timing_with_word(tm_reg, timing_index, timing_merged);
     end
   end
 

@@ -124,6 +124,16 @@ package crn_sched_tb_pkg;
     return {2'b0, f[4*k+3], 2'b0, f[4*k+2], 2'b0, f[4*k+1], 2'b0, f[4*k]};
   endfunction
 
+  // The values with register k set to word w, the fields in the order above
+  function automatic timing_t timing_with_word(input timing_t t, input int k, input logic [31:0] w);
+    logic [5:0] f[20];
+    f = '{t.trcd, t.trp, t.tras, t.trc, t.trrd_s, t.trrd_l, t.tfaw, t.trefsbrd, t.trtp, t.twr,
+          t.tccd_s, t.tccd_l, t.tccd_l_wr, t.twtr_s, t.twtr_l, t.trtw, t.trtrs, 6'd0, 6'd0, 6'd0};
+    for (int j = 0; j < 4; j++) f[4*k+j] = w[8*j+:6];
+    return '{f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9], f[10], f[11], f[12], f[13],
+             f[14], f[15], f[16]};
+  endfunction
+
   function automatic logic [31:0] policy_word(input policy_t p, input int k);
     case (k)
       0:       return {2'b0, p.hit_cap, 2'b0, p.wr_min, 2'b0, p.wr_low, 2'b0, p.wr_high};
