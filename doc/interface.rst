@@ -275,8 +275,8 @@ in per-bank mode the 8 banks of the chosen set. After a refresh handshake in
 cycle *h* the rank's next refresh candidate is shown from *h* + 2, so a rank
 that stays forced drains its next set from *h* + 3. The start refresh of a
 conservative start (section 7.2) is a REFab in either mode and drains all 32
-banks. Outside that start, and once the last REFab or RFMab window after a
-change from all-bank mode has ended, a rank in per-bank mode has at most one
+banks. Outside that start, and once every window opened in all-bank mode has
+ended, a rank in per-bank mode has at most one
 set draining and at most one other set in a window, so at least 16 of its
 banks stay usable whatever the refresh state. From a conservative start until
 the window of the start refresh ends, every bank of the rank can be blocked,
@@ -474,9 +474,10 @@ The outage from the reset to the end of OPENING, plus the urgent wait of a
 refresh forced before it and of one forced after it, must therefore stay
 within 4 * (POSTPONE_MAX + 1) - (FORCE_LEVEL + 4) slots, which equals the
 balance's margin of 4 * POSTPONE_MAX - FORCE_LEVEL. This is the integrator's
-limit. At the reset values the margin is 4 slots and an urgent wait (the 384
-cycles of section 8.3) fits in one, so the outage may last 3 slots (2,808
-cycles at 1x, 1,404 at 2x), less if a forced refresh was waiting at the reset.
+limit. At the reset values the margin is 4 slots and the two urgent waits
+(384 cycles each, section 8.3) take 768 cycles, so the outage may last 2,808
+cycles at 1x and 1,104 at 2x, less if a forced refresh was waiting at the
+reset.
 A longer outage can pass the DRAM's postponement and gap limits without an
 error.
 
@@ -689,7 +690,8 @@ while ``owed`` > 0 or the round is not empty. The rank is
 settled when ``owed`` <= 0, the round is empty, no request of the rank is in
 the output register or was handshaken in the previous cycle, and no window of
 the rank is open. Then the rank enters SELF_REFRESH and ``sr_ack`` rises in
-the next cycle. If ``sr_req`` is seen low before that, the entry is aborted
+the next cycle. A SETTLING rank with ``owed`` <= 0 and an empty round has no
+refresh candidate, and FORCED reads 0, whatever its ages. If ``sr_req`` is seen low before that, the entry is aborted
 and the rank returns to ACTIVE with its balance as it stands. A forced refresh
 in progress when ``sr_req`` rises continues as part of settling.
 
