@@ -181,7 +181,9 @@ Section  Feature or rule                     Tests                              
                                              rep_pre_closed_maint
 5.4      bank state rules                    every test                                      DRAM model, bank table checker
 5.5      auto-precharge point                ap_after_write, s2_rda_then_refresh,            DRAM model
-                                             rand_close, rep_ap_exact
+                                             rand_close, rep_ap_exact, rep_ap_after_act,
+                                             rep_ap_after_act_twr, rep_ap_after_act_ref,
+                                             rep_ap_after_act_ref_twr
 5.6      timing register changes             reg_write_traffic, written while idle (section  DRAM model, APB model
                                              6), rep_ap_trtp_write, rep_ap_twr_write,
                                              rep_ap_tras_write
@@ -367,6 +369,11 @@ rep_ap_tras_write         W + TWR) + TRP
 rep_ap_exact              TRP 2: the ACT after a WRA (W + TWR sets the point) and after an RDA (R + TRTP sets
                           it), and an urgent REFab after a WRA, each in exactly the first cycle the point and
                           TRP allow
+rep_ap_after_act          an RDA closes row 1 and an ACT and a WRA serve row 2 of the same bank, then TRTP is
+rep_ap_after_act_twr      raised to 63 (in the _twr forms a WRA, then ACT and RDA, then TWR 63). The command
+rep_ap_after_act_ref      before the last ACT is left out of the point, so the ACT of a read to row 3, or in the
+rep_ap_after_act_ref_twr  _ref forms an urgent REFab, comes in exactly the first cycle that the point and TRP
+                          allow
 ========================  ==========================================================================================
 
 3.2 Queue-with-pick unit tests

@@ -306,6 +306,10 @@ module crn_sched_tb_tests
       "rep_ap_twr_write":       t_rep_ap_write(1);
       "rep_ap_tras_write":      t_rep_ap_write(2);
       "rep_ap_exact":           t_rep_ap_exact();
+      "rep_ap_after_act":       t_rep_ap_after_act(1'b0, 1'b0);
+      "rep_ap_after_act_twr":   t_rep_ap_after_act(1'b1, 1'b0);
+      "rep_ap_after_act_ref":   t_rep_ap_after_act(1'b0, 1'b1);
+      "rep_ap_after_act_ref_twr": t_rep_ap_after_act(1'b1, 1'b1);
       "rand_steady":            t_rand(0);
       "rand_bursty":            t_rand(1);
       "rand_open":              t_rand(2);

@@ -330,3 +330,128 @@ task automatic t_rep_ap_exact();
            expect_act);
   finish();
 endtask
+
+// -----------------------------------------------------------------------------
+// rep_ap_after_act, rep_ap_after_act_twr, rep_ap_after_act_ref,
+// rep_ap_after_act_ref_twr
+// -----------------------------------------------------------------------------
+// Adaptive close, one bank. Row 1 is closed by an RDA (a WRA in the _twr
+// forms), row 2 opened by an ACT and closed by a WRA (an RDA), so the earlier
+// column command sits before the last ACT. With CTRL.EN 0, TIMING2 raises
+// TRTP (TWR) to 63. The point counts only the commands since the last ACT
+// (section 5.5), so the raised value must not move what follows: a read to
+// row 3, whose ACT is the only work and goes out in the first cycle that
+// sections 5.3, 5.5 and 6.2 allow, or in the _ref forms an urgent REFab of
+// the rank, handshaken in P + TRP (section 7.3).
+task automatic t_rep_ap_after_act(input bit stale_write, input bit refresh);
+  timing_t t;
+  int      stale;
+  int      act;
+  int      column;
+  int      last_rd;
+  int      last_wr;
+  int      point;
+  int      access;
+  int      expect_at;
+  int      rule_end;
+  int      limit;
+  int      hs_count;
+  int      seen;
+  string   stale_name;
+  string   column_name;
+  string   event_name;
+  crn_sched_tb.watchdog_limit = 6000;
+  stale_name  = stale_write ? "WRA" : "RDA";
+  column_name = stale_write ? "RDA" : "WRA";
+  event_name  = refresh ? "REFab handshake" : "ACT of row 3";
+  start(4'h1, 1'b1);
+
+  // Row 1, closed by auto-precharge
+  push(stale_write ? WR : RD, 0, 0, 0, 1, 0, 1);
+  wait_label(1, 300);
+  require(crn_sched_tb.u_dram.ap_closed[0], $sformatf("row 1 closed by an %s", stale_name));
+  stale = stale_write ? crn_sched_tb.u_dram.wr_at[0] : crn_sched_tb.u_dram.rd_at[0];
+
+  // Row 2 with the other direction, then the port closed
+  push(stale_write ? RD : WR, 0, 0, 0, 2, 0, 2);
+  limit = now() + 20;
+  while (accepted_at(2) == LONG_AGO) begin
+    if (now() > limit) fail("the request to row 2 was not accepted");
+    cyc(1);
+  end
+  wr(A_CTRL, {30'b0, 1'b1, 1'b0});
+  wait_label(2, 300);
+  require(crn_sched_tb.u_dram.ap_closed[0], $sformatf("row 2 closed by an %s", column_name));
+  act     = crn_sched_tb.u_dram.act_at[0];
+  column  = stale_write ? crn_sched_tb.u_dram.rd_at[0] : crn_sched_tb.u_dram.wr_at[0];
+  last_rd = crn_sched_tb.u_dram.rd_at[0];
+  last_wr = crn_sched_tb.u_dram.wr_at[0];
+  require(stale < act && act < column, $sformatf("the %s of row 1 before the ACT of row 2", stale_name));
+  require((stale_write ? last_wr : last_rd) == stale, "no command of the first direction since that ACT");
+
+  // Raised TRTP or TWR, the other fields unchanged
+  t = crn_sched_tb.timing;
+  if (stale_write) t.twr = 6'd63;
+  else t.trtp = 6'd63;
+  wr(A_TIMING0 + 12'd8, timing_word(t, 2));
+  access = crn_sched_tb.u_apb.setup_cycle + 1 + crn_sched_tb.u_apb.last_wait_states;
+  crn_sched_tb.timing = t;
+
+  // Point by section 5.5, from the commands since the ACT of row 2
+  point = act + int'(t.tras);
+  if (last_rd >= act && last_rd + int'(t.trtp) > point) point = last_rd + int'(t.trtp);
+  if (last_wr >= act && last_wr + int'(t.twr) > point) point = last_wr + int'(t.twr);
+  expect_at = point + int'(t.trp);
+
+  if (refresh) begin
+    // Urgent REFab: tRP from the point, and two cycles from the request
+    hs_count = crn_sched_tb.u_maint.n_hs_total;
+    crn_sched_tb.u_maint.push(MAINT_REFAB, 0, 0, 0, 1'b1);
+    wait_handshake(hs_count, 200, seen);
+    rule_end = crn_sched_tb.u_maint.req_first + 2;
+    if (rule_end > expect_at) expect_at = rule_end;
+  end else begin
+    // Read to row 3 with the port open again
+    push(RD, 0, 0, 0, 3, 0, 3);
+    wr(A_CTRL, {30'b0, 1'b1, 1'b1});
+    limit = now() + 20;
+    while (accepted_at(3) == LONG_AGO) begin
+      if (now() > limit) fail("the request to row 3 was not accepted");
+      cyc(1);
+    end
+
+    // Every other ACT rule of section 5.3, from the commands seen so far
+    if (act + int'(t.trc) > expect_at) expect_at = act + int'(t.trc);
+    for (int g = 0; g < BANK_GROUPS; g++) begin
+      rule_end = crn_sched_tb.u_dram.group_act[g] + int'(g == 0 ? t.trrd_l : t.trrd_s);
+      if (rule_end > expect_at) expect_at = rule_end;
+    end
+    rule_end = crn_sched_tb.u_dram.faw[0][0] + int'(t.tfaw);
+    if (rule_end > expect_at) expect_at = rule_end;
+    rule_end = crn_sched_tb.u_dram.rank_sb[0] + int'(t.trefsbrd);
+    if (rule_end > expect_at) expect_at = rule_end;
+    rule_end = accepted_at(3) + 2;
+    if (rule_end > expect_at) expect_at = rule_end;
+
+    wait_label(3, 400);
+    seen = crn_sched_tb.u_dram.act_at[0];
+  end
+
+  // The case: the point sets the cycle, the new value governs it, and the
+  // stale command counted with that value would move it
+  require(expect_at == point + int'(t.trp), $sformatf("the auto-precharge point sets the %s", event_name));
+  require(access + 3 <= expect_at, $sformatf("the timing write governs the %s", event_name));
+  require(stale + int'(stale_write ? t.twr : t.trtp) + int'(t.trp) > expect_at,
+          $sformatf("the %s of row 1 with the new value would delay the %s", stale_name, event_name));
+
+  if (seen != expect_at) begin
+    fail($sformatf({"%s in cycle %0d, expected %0d: %s of row 1 %0d, ACT of row 2 %0d, %s %0d, point %0d, ",
+                    "TIMING2 write %0d"},
+                   event_name, seen, expect_at, stale_name, stale, act, column_name, column, point, access));
+  end
+  $display("%s", $sformatf({"%s of row 1 %0d, ACT of row 2 %0d, %s %0d, TIMING2 write %0d, point %0d, ",
+                            "%s %0d, expected %0d"},
+                           stale_name, stale, act, column_name, column, access, point, event_name, seen,
+                           expect_at));
+  finish();
+endtask
