@@ -133,8 +133,10 @@ module crn_sched_bank_table_formal
   // every sum of two. The bank is open from its ACT and closed by a PRE,
   // PREsb or PREab, or by an RDA or WRA. The precharge age restarts at every
   // precharge that covers the bank, open or not. After an RDA or WRA the
-  // ages of the bank's ACT, RD and WR give the auto-precharge point of
-  // section 5.5 with the timing values of the cycle.
+  // auto-precharge point of section 5.5 follows from the age of the bank's
+  // ACT and the ages of the RD and WR issued since that ACT, with the
+  // timing values of the cycle. The RD and WR ages run on across an ACT,
+  // because tRTP and tWR before a PRE count every RD and WR of the bank.
   function automatic age_t older(input age_t age);
     return (age == '1) ? age : age + 1'b1;
   endfunction
@@ -152,27 +154,35 @@ module crn_sched_bank_table_formal
   age_t act_age_q;
   age_t read_age_q;
   age_t write_age_q;
+  logic read_since_act_q;
+  logic write_since_act_q;
   age_t precharge_age_q;
   age_t faw_age_q[4];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unknown_q       <= 1'b1;
-      open_q          <= 1'b1;
-      auto_q          <= 1'b0;
-      act_age_q       <= '1;
-      read_age_q      <= '1;
-      write_age_q     <= '1;
-      precharge_age_q <= '1;
+      unknown_q         <= 1'b1;
+      open_q            <= 1'b1;
+      auto_q            <= 1'b0;
+      act_age_q         <= '1;
+      read_age_q        <= '1;
+      write_age_q       <= '1;
+      read_since_act_q  <= 1'b0;
+      write_since_act_q <= 1'b0;
+      precharge_age_q   <= '1;
       for (int s = 0; s < 4; s++) faw_age_q[s] <= '1;
     end else begin
       if (preab_rank) unknown_q <= 1'b0;
       if (act_here) begin
-        open_q <= 1'b1;
-        auto_q <= 1'b0;
+        open_q            <= 1'b1;
+        auto_q            <= 1'b0;
+        read_since_act_q  <= 1'b0;
+        write_since_act_q <= 1'b0;
       end else begin
         if (precharge_here || auto_here) open_q <= 1'b0;
         if (auto_here) auto_q <= 1'b1;
+        if (read_here) read_since_act_q <= 1'b1;
+        if (write_here) write_since_act_q <= 1'b1;
       end
       act_age_q       <= act_here ? AGE_WIDTH'(1) : older(act_age_q);
       read_age_q      <= read_here ? AGE_WIDTH'(1) : older(read_age_q);
@@ -235,7 +245,10 @@ module crn_sched_bank_table_formal
   logic act_ready;
   logic pre_ready;
   logic col_ready;
+  logic idle;
   logic check;
+  logic point_trp_met;
+  logic idle_expected;
   logic [DISTANCE_WIDTH-1:0] tras_trp;
   logic [DISTANCE_WIDTH-1:0] trtp_trp;
   logic [DISTANCE_WIDTH-1:0] twr_trp;
@@ -248,7 +261,18 @@ module crn_sched_bank_table_formal
   assign pre_ready = bank_bus.pre_ready[BANK];
   assign col_ready = bank_bus.rd_ready[BANK] || bank_bus.wr_ready[BANK]
       || bank_bus.rd_ready_no_switch[BANK] || bank_bus.wr_ready_no_switch[BANK];
+  assign idle = bank_bus.idle[BANK];
   assign check = !init_q && rst_n;
+
+  // P + TRP passed, an RD or WR term only for a command since the ACT
+  assign point_trp_met = (distance(act_age_q) >= tras_trp)
+      && (!read_since_act_q || (distance(read_age_q) >= trtp_trp))
+      && (!write_since_act_q || (distance(write_age_q) >= twr_trp));
+
+  // Closed with tRP passed, as a maintenance handshake needs it (section 7.3)
+  assign idle_expected = !unknown_q && closed
+      && (distance(precharge_age_q) >= DISTANCE_WIDTH'(timing_q.trp))
+      && (!auto_q || point_trp_met);
 
   always_comb begin
     if (check) begin
@@ -263,12 +287,13 @@ module crn_sched_bank_table_formal
 
       // tRP: from the last PRE, PREsb or PREab covering the bank, open or
       // not, and after an RDA or WRA from P = max(A + TRAS, R + TRTP,
-      // W + TWR) with the same timing values
+      // W + TWR) with the same timing values, R and W since the ACT
       a_trp : assert (!act_ready || (distance(precharge_age_q) >= DISTANCE_WIDTH'(timing_q.trp)));
-      a_trp_point :
-      assert (!act_ready || !auto_q
-              || ((distance(act_age_q) >= tras_trp) && (distance(read_age_q) >= trtp_trp)
-                  && (distance(write_age_q) >= twr_trp)));
+      a_trp_point : assert (!act_ready || !auto_q || point_trp_met);
+
+      // Idle exactly when closed with tRP passed, so the point is never
+      // later than specified either
+      a_idle_exact : assert (idle == idle_expected);
 
       // tRAS: ACT to PRE
       a_tras : assert (!pre_ready || (distance(act_age_q) >= DISTANCE_WIDTH'(timing_q.tras)));
@@ -304,6 +329,8 @@ module crn_sched_bank_table_formal
       l_act_age : assert (u_table.g_bank[BANK].act_age_q == act_age_q);
       l_read_age : assert (u_table.g_bank[BANK].read_age_q == read_age_q);
       l_write_age : assert (u_table.g_bank[BANK].write_age_q == write_age_q);
+      l_read_since_act : assert (u_table.g_bank[BANK].read_since_act_q == read_since_act_q);
+      l_write_since_act : assert (u_table.g_bank[BANK].write_since_act_q == write_since_act_q);
       l_precharge_age : assert (u_table.g_bank[BANK].precharge_age_q == unit_age(precharge_age_q));
     end
   end
@@ -344,6 +371,8 @@ module crn_sched_bank_table_formal
                             && (timing_q.trc > timing_q.trp) && (timing_q.trc > 6'd4));
       c_act_after_point : cover (act_ready && auto_q && point_moved_q && (timing_q.trp > 6'd2)
                                  && (distance(read_age_q) == trtp_trp));
+      c_act_before_old_read : cover (act_ready && auto_q && point_moved_q && !read_since_act_q
+                                     && (distance(read_age_q) < trtp_trp));
       c_act_after_closed_pre : cover (act_ready && closed_precharge_q && (timing_q.trp > 6'd2)
                                       && (distance(precharge_age_q) == DISTANCE_WIDTH'(timing_q.trp)));
       c_act_at_tfaw : cover (act_ready && (distance(faw_age_q[3]) == DISTANCE_WIDTH'(timing_q.tfaw))

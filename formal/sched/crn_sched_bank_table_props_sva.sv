@@ -23,7 +23,8 @@ module crn_sched_bank_table_props_sva
     input logic [    TOTAL_BANKS-1:0] rd_ready,
     input logic [    TOTAL_BANKS-1:0] wr_ready,
     input logic [    TOTAL_BANKS-1:0] rd_ready_no_switch,
-    input logic [    TOTAL_BANKS-1:0] wr_ready_no_switch
+    input logic [    TOTAL_BANKS-1:0] wr_ready_no_switch,
+    input logic [    TOTAL_BANKS-1:0] idle
 );
 
   localparam int NEVER = -1000;
@@ -41,9 +42,9 @@ module crn_sched_bank_table_props_sva
   // PREsb, PREab, RDA or WRA. The precharge stamp is that of the last
   // precharge covering the bank, open or not. After an RDA or WRA the
   // auto-precharge point P of section 5.5 follows from the stamps of the
-  // bank's ACT, RD and WR. A rule, P included, is held with the timing
-  // values of the cycle before the readiness bit, the values its pick used
-  // (section 5.6).
+  // bank's ACT and of its RD and WR, each only if it is later than the ACT.
+  // A rule, P included, is held with the timing values of the cycle before
+  // the readiness bit, the values its pick used (section 5.6).
   int      cycle;
   timing_t timing_q;
   logic    unknown  [NUM_RANKS];
@@ -125,6 +126,7 @@ module crn_sched_bank_table_props_sva
   logic [TOTAL_BANKS-1:0] bad_trcd;
   logic [TOTAL_BANKS-1:0] bad_trp;
   logic [TOTAL_BANKS-1:0] bad_trp_point;
+  logic [TOTAL_BANKS-1:0] bad_idle;
   logic [TOTAL_BANKS-1:0] bad_tras;
   logic [TOTAL_BANKS-1:0] bad_trtp;
   logic [TOTAL_BANKS-1:0] bad_twr;
@@ -137,15 +139,17 @@ module crn_sched_bank_table_props_sva
       automatic logic col = rd_ready[b] || wr_ready[b] || rd_ready_no_switch[b]
           || wr_ready_no_switch[b];
       automatic logic known = !unknown[b/BANKS];
+      automatic logic point_trp_met = (next - act_at[b] >= int'(timing_q.tras) + int'(timing_q.trp))
+          && ((read_at[b] < act_at[b]) || (next - read_at[b] >= int'(timing_q.trtp) + int'(timing_q.trp)))
+          && ((write_at[b] < act_at[b]) || (next - write_at[b] >= int'(timing_q.twr) + int'(timing_q.trp)));
       bad_act_state[b] = act_ready[b] && !(known && !open[b]);
       bad_pre_state[b] = pre_ready[b] && !(known && open[b]);
       bad_col_state[b] = col && !(known && open[b]);
       bad_trcd[b]      = col && (next - act_at[b] < int'(timing_q.trcd));
       bad_trp[b]       = act_ready[b] && (next - close_at[b] < int'(timing_q.trp));
-      bad_trp_point[b] = act_ready[b] && auto_pre[b]
-          && ((next - act_at[b] < int'(timing_q.tras) + int'(timing_q.trp))
-              || (next - read_at[b] < int'(timing_q.trtp) + int'(timing_q.trp))
-              || (next - write_at[b] < int'(timing_q.twr) + int'(timing_q.trp)));
+      bad_trp_point[b] = act_ready[b] && auto_pre[b] && !point_trp_met;
+      bad_idle[b]      = idle[b] != (known && !open[b] && (next - close_at[b] >= int'(timing_q.trp))
+          && (!auto_pre[b] || point_trp_met));
       bad_tras[b]      = pre_ready[b] && (next - act_at[b] < int'(timing_q.tras));
       bad_trtp[b]      = pre_ready[b] && (next - read_at[b] < int'(timing_q.trtp));
       bad_twr[b]       = pre_ready[b] && (next - write_at[b] < int'(timing_q.twr));
@@ -160,6 +164,7 @@ module crn_sched_bank_table_props_sva
   p_trcd : assert property (bad_trcd == '0);
   p_trp : assert property (bad_trp == '0);
   p_trp_point : assert property (bad_trp_point == '0);
+  p_idle_exact : assert property (bad_idle == '0);
   p_tras : assert property (bad_tras == '0);
   p_trtp : assert property (bad_trtp == '0);
   p_twr : assert property (bad_twr == '0);
@@ -187,5 +192,6 @@ bind crn_sched_bank_table crn_sched_bank_table_props_sva u_crn_sched_bank_table_
     .rd_ready          (bank.rd_ready),
     .wr_ready          (bank.wr_ready),
     .rd_ready_no_switch(bank.rd_ready_no_switch),
-    .wr_ready_no_switch(bank.wr_ready_no_switch)
+    .wr_ready_no_switch(bank.wr_ready_no_switch),
+    .idle              (bank.idle)
 );

@@ -373,6 +373,10 @@ module crn_sched_bank_table
     bank_age_t read_age_next;
     bank_age_t write_age_q;
     bank_age_t write_age_next;
+    logic read_since_act_q;
+    logic read_since_act_next;
+    logic write_since_act_q;
+    logic write_since_act_next;
     page_age_t page_age_q;
     page_age_t page_age_next;
     logic auto_precharge;
@@ -382,15 +386,18 @@ module crn_sched_bank_table
     assign column = col_target[b];
     assign auto_precharge = column && issue.col_auto_pre;
 
-    // Auto-precharge point P: reached in P - 1, when every PRE rule of the
-    // bank allows a PRE in P. It is taken afresh every cycle with the limits
-    // of the cycle, so a timing write moves it. The write recovery of an
-    // earlier WR counts for an RDA as well, because the DRAM holds its
-    // internal precharge for it.
+    // Auto-precharge point P: reached in P - 1, when tRAS and the tRTP and
+    // tWR of the RD and WR since the bank's ACT allow a PRE in P. It is
+    // taken afresh every cycle with the limits of the cycle, so a timing
+    // write moves it. The write recovery of an earlier WR counts for an RDA
+    // as well, because the DRAM holds its internal precharge for it. The RD
+    // and WR ages run on across an ACT, because tRTP and tWR before a PRE
+    // count every RD and WR of the bank. A flag per term marks a command
+    // since the ACT, and the point leaves out a term whose flag is clear.
     assign precharge_point = auto_q
         && (act_age_q >= tras_limit)
-        && (read_age_q >= trtp_limit)
-        && (write_age_q >= twr_limit);
+        && (!read_since_act_q || (read_age_q >= trtp_limit))
+        && (!write_since_act_q || (write_age_q >= twr_limit));
 
     // Closed by RDA or WRA until the next ACT. A PRE, PREsb or PREab
     // leaves a closed or closing bank as it is.
@@ -402,6 +409,8 @@ module crn_sched_bank_table
     assign act_age_next = act_target[b] ? bank_age_t'(1) : bank_age_up(act_age_q);
     assign read_age_next = (column && col_read) ? bank_age_t'(1) : bank_age_up(read_age_q);
     assign write_age_next = (column && col_write) ? bank_age_t'(1) : bank_age_up(write_age_q);
+    assign read_since_act_next = !act_target[b] && ((column && col_read) || read_since_act_q);
+    assign write_since_act_next = !act_target[b] && ((column && col_write) || write_since_act_q);
 
     // tRP runs from every precharge that covers the bank, open or not
     assign precharge_age_next = precharge_target[b] ? age_t'(1) : age_up(precharge_age_q);
@@ -413,23 +422,27 @@ module crn_sched_bank_table
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        open_q[b]       <= 1'b1;
-        open_row_q[b]   <= '0;
-        auto_q          <= 1'b0;
-        act_age_q       <= '1;
-        precharge_age_q <= '1;
-        read_age_q      <= '1;
-        write_age_q     <= '1;
-        page_age_q      <= '0;
+        open_q[b]         <= 1'b1;
+        open_row_q[b]     <= '0;
+        auto_q            <= 1'b0;
+        act_age_q         <= '1;
+        precharge_age_q   <= '1;
+        read_age_q        <= '1;
+        write_age_q       <= '1;
+        read_since_act_q  <= 1'b0;
+        write_since_act_q <= 1'b0;
+        page_age_q        <= '0;
       end else begin
-        open_q[b]       <= open_next[b];
-        open_row_q[b]   <= act_target[b] ? issue.row_row : open_row_q[b];
-        auto_q          <= auto_next;
-        act_age_q       <= act_age_next;
-        precharge_age_q <= precharge_age_next;
-        read_age_q      <= read_age_next;
-        write_age_q     <= write_age_next;
-        page_age_q      <= page_age_next;
+        open_q[b]         <= open_next[b];
+        open_row_q[b]     <= act_target[b] ? issue.row_row : open_row_q[b];
+        auto_q            <= auto_next;
+        act_age_q         <= act_age_next;
+        precharge_age_q   <= precharge_age_next;
+        read_age_q        <= read_age_next;
+        write_age_q       <= write_age_next;
+        read_since_act_q  <= read_since_act_next;
+        write_since_act_q <= write_since_act_next;
+        page_age_q        <= page_age_next;
       end
     end
 
@@ -443,15 +456,18 @@ module crn_sched_bank_table
     assign settled = !unknown_next[RANK];
     assign closed = !open_next[b] && !closing_next[b];
     assign column_clear = settled && open_next[b] && (act_age_next >= trcd_limit);
+
+    // A closing bank meets the PRE rules at its point, with the RD and WR
+    // since its ACT only
     assign pre_clear_next[b] = (act_age_next >= tras_limit)
-        && (read_age_next >= trtp_limit)
-        && (write_age_next >= twr_limit);
+        && ((read_age_next >= trtp_limit) || (auto_next && !read_since_act_next))
+        && ((write_age_next >= twr_limit) || (auto_next && !write_since_act_next));
 
     // tRP from the last precharge, and after an RDA or WRA from P + TRP
     // with P taken with the limits of this cycle
     assign point_trp_clear = (act_age_next >= tras_trp_limit)
-        && (read_age_next >= trtp_trp_limit)
-        && (write_age_next >= twr_trp_limit);
+        && (!read_since_act_next || (read_age_next >= trtp_trp_limit))
+        && (!write_since_act_next || (write_age_next >= twr_trp_limit));
     assign trp_clear = (precharge_age_next >= trp_limit) && (!auto_next || point_trp_clear);
 
     assign act_ready_next[b] = settled && closed

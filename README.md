@@ -672,11 +672,6 @@ Each line gives the issue and its reason.
   section 5). The one branch not reached is the target decode of the
   maintenance codes 5 to 7, which section 7.1 of the specification says the
   engine never presents.
-- The bank table counts, in the auto-precharge point, an RD or WR issued
-  before the bank's last ACT, where section 5.5 of the specification counts
-  only those since that ACT. It can only make the point later than
-  specified, and only after a timing write that raises TRTP or TWR while
-  the bank is closed. No test covers it.
 - Mutant m04 of `dv/sched/mutants/table.tsv` (the tWR term of the bank
   table's auto-precharge point compared with > instead of >=) reaches no
   port of the scheduler. It is killed by `rep_ap_exact` only through the
