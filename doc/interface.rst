@@ -276,11 +276,13 @@ cycle *h* the rank's next refresh candidate is shown from *h* + 2, so a rank
 that stays forced drains its next set from *h* + 3. The start refresh of a
 conservative start (section 7.2) is a REFab in either mode and drains all 32
 banks. Outside that start, and once every window opened in all-bank mode has
-ended, a rank in per-bank mode has at most one
-set draining and at most one other set in a window, so at least 16 of its
-banks stay usable whatever the refresh state. From a conservative start until
-the window of the start refresh ends, every bank of the rank can be blocked,
-as it was in OPENING.
+ended, a rank in per-bank mode has at most one set draining and at most one
+other set in a window, so at least 16 of its banks stay usable whatever the
+refresh state. From a conservative start until the window of the start
+refresh ends, every bank of the rank can be blocked, as it was in OPENING.
+The mask shows a drain from the cycle after the one in which it is formed, so
+after a commit load in cycle *L* it shows in cycle *L* + 1 the drain of the
+old set, all 32 banks of a rank forced in all-bank mode.
 
 5. ACT monitor and activation accounting
 ========================================
@@ -452,7 +454,7 @@ the rules of section 8.1, for example while the output register holds a
 waiting request of another rank. The limits and the refresh candidate's class
 of the new set apply from cycle *L* + 1. Because FORCE_LEVEL is at most
 4 * POSTPONE_MAX - 4, a balance above the new limit is also above the new
-FORCE_LEVEL, and an age above the new gap limit is above FORCE_LEVEL + 4. The
+FORCE_LEVEL, and an age above the new gap limit is above 4 * POSTPONE_MAX. The
 rank's refresh candidate is therefore class 3
 from cycle *L* + 1, and it is loaded into the output register from cycle *L* +
 2 on (section 8.1). It is a REFab in all-bank mode, and in per-bank mode the
@@ -460,11 +462,14 @@ REFsb of the set with the largest age, because the round is empty at the load.
 LATE_REFRESH is raised in cycle *L* + 1, shows in ERR_STATUS from cycle *L* + 2
 and on ``irq`` from cycle *L* + 3 when enabled. The forced refresh replaces a
 waiting class 0 or class 1 request of any rank (section 6.5) and stays forced
-until the balance is below the new FORCE_LEVEL and every age below FORCE_LEVEL
-+ 4. A commit that lowers POSTPONE_MAX without passing the balance or an age
-raises no error. A commit that lowers PULLIN_MAX below a pulled-in balance
-raises no error either, and the rank pulls in no further until the balance is
-back within the new limit.
+while a class-3 condition of section 6.3 holds. A commit that lowers
+POSTPONE_MAX without passing the balance or an age raises no error. A commit
+that lowers PULLIN_MAX below a pulled-in balance raises no error either, and
+the rank pulls in no further until the balance is back within the new limit.
+The balance passes below -4 * PULLIN_MAX only through a refresh forced by an
+age of 4 * POSTPONE_MAX or more (section 6.3), because there the gap limit
+takes precedence, and in per-bank mode through the settling refreshes that
+complete the round such a REFsb began (section 7.3). This raises no error.
 
 The DRAM's balance and ages keep growing through a reset of the engine alone.
 Before the reset a set's age can be FORCE_LEVEL + 4 slots and the balance
@@ -490,7 +495,8 @@ all-bank (AB) and per-bank (PB) conditions.
 =====  ===========  =======================================================================  ============
 Class  Name         Condition                                                                req_urgent
 =====  ===========  =======================================================================  ============
-3      forced       ``owed`` >= FORCE_LEVEL, or any age >= FORCE_LEVEL + 4, or SETTLING      1
+3      forced       ``owed`` >= FORCE_LEVEL, or any age >= FORCE_LEVEL + 4 and ``owed`` -    1
+                    *n* >= -4 * PULLIN_MAX, or any age >= 4 * POSTPONE_MAX, or SETTLING
                     with work left (section 7.3), or the start refresh of a conservative
                     start not yet handshaken (section 7.2)
 1      due          AB: ``owed`` >= 4. PB: ``owed`` >= DUE_LEVEL, or ``owed`` >= 1 and a      0
@@ -498,9 +504,15 @@ Class  Name         Condition                                                   
                     FORCE_LEVEL and ``owed`` - *n* >= -4 * PULLIN_MAX (*n* as below)
 0      pull-in      AB: no bank of the rank pending and ``owed`` - 4 >= -4 * PULLIN_MAX.      0
                     PB: the chosen set has no bank pending and ``owed`` - *n* >= -4 *
-                    PULLIN_MAX, where *n* is the number of sets not yet refreshed this
-                    round
+                    PULLIN_MAX
 =====  ===========  =======================================================================  ============
+
+In the table *n* is 4 in all-bank mode and, in per-bank mode, the number of
+sets not yet refreshed this round. A set whose age reaches FORCE_LEVEL + 4
+forces the rank only where the refreshes left in the round keep the balance
+within the pull-in limit, as a due or pull-in refresh does, and otherwise
+from the age 4 * POSTPONE_MAX, four slots before the gap limit, whatever the
+balance (section 6.2).
 
 The per-bank due level is DUE_LEVEL = max(1, FORCE_LEVEL - 4). Below it a
 rank with postponed credit waits for a set with nothing pending, and only as
@@ -558,7 +570,16 @@ candidate is eligible only if none of its banks is inside a timed window, in
 the output register, or handshaken in the previous cycle, and only if its rank
 is ACTIVE. A refresh candidate is also eligible in SETTLING while ``owed`` > 0
 or the round is not empty (section 7.3), so no refresh is loaded for a rank
-that is settled in that cycle. The engine presents the eligible
+that is settled in that cycle. An RFM candidate is not eligible in a cycle
+in which its rank meets a class-3 condition of section 6.3, whether or not
+the refresh candidate is shown. A candidate eligible in cycle *t* can be
+loaded into the output register at the end of cycle *t* + 1 and presented
+from *t* + 2. The balance and ages show a handshake of cycle *h* from *h* +
+2, so a rank forced before a refresh handshake stays so through *h* + 1, and
+no RFM of the rank is selected before its next refresh candidate is shown. A
+forced refresh therefore waits only for the windows of RFMs that were eligible
+before the rank was forced, and in per-bank mode for at most one. The engine
+presents the eligible
 candidate of the highest class. Within a class, refresh goes to the rank with
 the largest ``owed`` and other sources take turns. The order within a class is
 otherwise free and is not checked by the testbench.
@@ -837,10 +858,10 @@ and, with REF_PER_BANK = 1, also
 
 The 384 cycles are the urgent budget of section 6.6 for one refresh command,
 one acceptance of T_URGENT_MAX cycles for a class-3 and for a class-2 command of
-each of the four ranks. A REFab, after any window that can hold it back, thus
-fits in its four slots, and four REFsb windows fit in their four slots, each
-with that budget. With the reset windows TREFI must be at least 0x045000
-(1,104.0) in all-bank mode and 0x0DF800 (3,576.0) in per-bank mode, and the
+each of the four ranks. A forced refresh, after the windows that can hold it
+back (section 6.5), thus fits in four slots, and four REFsb windows fit in
+their four slots, each with that budget. With the reset windows TREFI must be
+at least 0x045000 (1,104.0) in all-bank mode and 0x0DF800 (3,576.0) in per-bank mode, and the
 reset set meets the rule. A write to TREFI, TRFC, TRFM, TVRR or MODE is refused
 with PSLVERR and changes nothing if the shadow set with its merged value would
 break the rule (section 8.1). To lower TREFI, software writes the windows first,

@@ -15,6 +15,7 @@ module crn_cmd_arbiter_formal
     input logic [NUM_RANKS-1:0]                                    ref_per_bank,
     input logic [NUM_RANKS-1:0][            2:0]                   rank_state,
     input logic [NUM_RANKS-1:0][ OWED_WIDTH-1:0]                   owed,
+    input logic [NUM_RANKS-1:0]                                    forced,
     input logic [  SOURCES-1:0]                                    next_valid,
     input logic [  SOURCES-1:0][            1:0]                   next_klass,
     input logic [  SOURCES-1:0][            2:0]                   next_cmd,
@@ -67,7 +68,7 @@ module crn_cmd_arbiter_formal
   assign cfg_bus.rank_en           = '1;
   assign cfg_bus.commit_wanted     = '0;
   assign rank_bus.round_done       = '0;
-  assign rank_bus.forced           = '0;
+  assign rank_bus.forced           = forced;
   assign act_bus.valid             = '0;
   assign act_bus.rank              = '0;
   assign act_bus.bank              = '0;
@@ -276,6 +277,31 @@ module crn_cmd_arbiter_formal
     end
   end
 
+  // No RFM of a rank is loaded at the end of cycle t + 1 when the rank was
+  // forced in cycle t. A load shows in t + 2 as a new request or an urgent
+  // replacement.
+  logic [NUM_RANKS-1:0] forced_q;
+  logic [NUM_RANKS-1:0] forced_qq;
+  logic                 fresh;
+
+  always_ff @(posedge clk) begin
+    forced_q  <= forced;
+    forced_qq <= forced_q;
+  end
+
+  assign fresh = issue_bus.req_valid && (!waiting_q || (payload != payload_q));
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_forced
+    localparam int Rfm = KIND_RFM * NUM_RANKS + r;
+
+    always_comb begin
+      if (!init_q && !reset_q) begin
+        a_no_rfm_when_forced : assert (!(fresh && held[Rfm] && forced_qq[r]));
+        c_rfm_after_forced : cover (fresh && held[Rfm] && forced_q[r] && !forced_qq[r]);
+      end
+    end
+  end
+
   // Reachability: an urgent replacement, handshakes in back-to-back
   // cycles, a source issued again after its event, and a request waiting
   // beside an open window of its rank
@@ -315,6 +341,9 @@ module crn_cmd_arbiter_formal
         l_pick_tag :
         assert (!u_arbiter.pick_ok_q[i] || (u_arbiter.pick_row_q[i] == tag(i, gen_q[i])));
         l_out_rank : assert (!u_arbiter.out_source_q[i] || (req_rank == RANK_WIDTH'(Rank)));
+        if (i / NUM_RANKS == KIND_RFM) begin
+          l_pick_forced : assert (!u_arbiter.pick_ok_q[i] || !forced_q[Rank]);
+        end
       end
     end
 

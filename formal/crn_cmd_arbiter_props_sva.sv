@@ -23,7 +23,8 @@ module crn_cmd_arbiter_props_sva
     input logic [      BANKS-1:0] ev_banks,
     input logic [  ROW_WIDTH-1:0] ev_row,
     input logic [TOTAL_BANKS-1:0] window,
-    input logic [    SOURCES-1:0] held
+    input logic [    SOURCES-1:0] held,
+    input logic [  NUM_RANKS-1:0] forced
 );
 
   // Cycles after a handshake in which the issued candidate could still be
@@ -85,6 +86,23 @@ module crn_cmd_arbiter_props_sva
     assert property (disable iff (!rst_n) hs && held[s] |=> !held[s] [* STALE_CYCLES]);
   end
 
+  // No RFM of a rank loads at the end of t + 1 after the rank was forced in t
+  logic waiting_q;
+  logic [$bits(payload)-1:0] payload_q;
+  logic fresh;
+
+  always_ff @(posedge clk) begin
+    waiting_q <= rst_n && req_valid && !req_ready;
+    payload_q <= payload;
+  end
+
+  assign fresh = req_valid && (!waiting_q || (payload != payload_q));
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    p_no_rfm_when_forced :
+    assert property (disable iff (!rst_n) forced[r] |-> ##2 !(fresh && held[NUM_RANKS+r]));
+  end
+
 endmodule
 
 bind crn_cmd_arbiter crn_cmd_arbiter_props_sva u_crn_cmd_arbiter_props_sva (
@@ -104,5 +122,6 @@ bind crn_cmd_arbiter crn_cmd_arbiter_props_sva u_crn_cmd_arbiter_props_sva (
     .ev_banks  (issue.ev_banks),
     .ev_row    (issue.ev_row),
     .window    (block.window),
-    .held      ({vrr_cand.held, rfm_cand.held, refresh_cand.held})
+    .held      ({vrr_cand.held, rfm_cand.held, refresh_cand.held}),
+    .forced    (rank.forced)
 );

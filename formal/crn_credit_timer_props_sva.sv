@@ -18,6 +18,7 @@ module crn_credit_timer_props_sva
     input logic        [ROUNDS_WIDTH-1:0] postpone_max,
     input logic        [ROUNDS_WIDTH-1:0] pullin_max,
     input logic        [   AGE_WIDTH-1:0] age         [REFRESH_SETS],
+    input logic        [REFRESH_SETS-1:0] round_done,
     input logic                           late
 );
 
@@ -53,6 +54,9 @@ module crn_credit_timer_props_sva
   logic                    low_excused_q;
   logic [ROUNDS_WIDTH-1:0] postpone_prev_q;
   logic [ROUNDS_WIDTH-1:0] pullin_prev_q;
+  logic                    overdue;
+  logic                    overdue_q;
+  logic [             2:0] drop_slots_q;
 
   assign step       = rate_2x ? WIDE'(8 << FRAC_BITS) : WIDE'(4 << FRAC_BITS);
   assign phase_sum  = WIDE'(acc_q) + step;
@@ -60,21 +64,30 @@ module crn_credit_timer_props_sva
   assign owed_sum   = int'(owed_q) + int'(earn) - int'(ev_slots);
 
   // A commit may lower POSTPONE_MAX below the balance or raise the pull-in
-  // floor above it, and a broken urgent rule raises LATE_REFRESH. Each excuse
-  // lasts until the rank is back within its limits.
+  // floor above it, and a broken urgent rule raises LATE_REFRESH. A refresh
+  // handshaken while an age was at or above 4 * POSTPONE_MAX may take the
+  // balance below the floor, and so may the settling refreshes that complete
+  // the round it began. Each excuse lasts until the rank is back within its
+  // limits.
   always_comb begin
-    over = int'(owed_q) > 4 * int'(postpone_max);
+    over    = int'(owed_q) > 4 * int'(postpone_max);
+    overdue = 1'b0;
     for (int s = 0; s < REFRESH_SETS; s++) begin
-      over = over || (int'(age[s]) > 4 * (int'(postpone_max) + 1));
+      over    = over || (int'(age[s]) > 4 * (int'(postpone_max) + 1));
+      overdue = overdue || (int'(age[s]) >= 4 * int'(postpone_max));
     end
     high_excused = high_excused_q || (postpone_max < postpone_prev_q) || late;
-    low_excused  = low_excused_q || (pullin_max < pullin_prev_q);
+    low_excused  = low_excused_q || (pullin_max < pullin_prev_q) || (drop_slots_q != '0);
   end
 
+  // The handshake is one cycle ahead of its event, so overdue_q holds the
+  // state of the handshake cycle
   always_ff @(posedge clk) begin
     owed_prev_q     <= int'(owed_q);
     postpone_prev_q <= postpone_max;
     pullin_prev_q   <= pullin_max;
+    overdue_q       <= overdue || ((state_q == RANK_SETTLING) && (round_done != '0));
+    drop_slots_q    <= overdue_q ? ev_slots : '0;
     if (!rst_n) begin
       high_excused_q <= 1'b0;
       low_excused_q  <= 1'b0;
@@ -131,7 +144,8 @@ module crn_credit_timer_props_sva
   assert property (serves(
       state_q
   ) |-> ((int'(owed_q) <= 4 * int'(postpone_max)) || high_excused) &&
-      ((int'(owed_q) >= -4 * int'(pullin_max)) || (low_excused && (int'(owed_q) >= owed_prev_q))));
+      ((int'(owed_q) >= -4 * int'(pullin_max))
+       || (low_excused && (int'(owed_q) >= owed_prev_q - int'(drop_slots_q)))));
 
   // Set ages within the gap limit, in every refresh mode and across
   // self-refresh
@@ -158,5 +172,6 @@ bind crn_credit_timer crn_credit_timer_props_sva u_crn_credit_timer_props_sva (
     .postpone_max(postpone_max),
     .pullin_max  (cfg.active[RANK].pullin_max),
     .age         (age_q),
+    .round_done  (rank.round_done[RANK]),
     .late        (err.late_refresh[RANK])
 );

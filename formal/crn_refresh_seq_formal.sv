@@ -12,6 +12,7 @@ module crn_refresh_seq_formal
     input logic                                          earn,
     input logic        [REFRESH_SETS-1:0][AGE_WIDTH-1:0] age,
     input logic        [ FORCE_WIDTH-1:0]                force_level,
+    input logic        [ROUNDS_WIDTH-1:0]                postpone_max,
     input logic        [ROUNDS_WIDTH-1:0]                pullin_max,
     input logic        [       BANKS-1:0]                pending,
     input logic                                          take,
@@ -43,6 +44,7 @@ module crn_refresh_seq_formal
     end
     cfg_bus.active[0].ref_per_bank = 1'b1;
     cfg_bus.active[0].force_level  = force_level;
+    cfg_bus.active[0].postpone_max = postpone_max;
     cfg_bus.active[0].pullin_max   = pullin_max;
     rank_bus.state[0]              = rank_state_e'(rank_state);
     rank_bus.owed[0]               = owed;
@@ -198,6 +200,8 @@ module crn_refresh_seq_formal
     end
     m_force_legal : assume (force_level >= 1);
     m_pullin_legal : assume ((pullin_max >= 1) && (pullin_max <= 3'(PULLIN_MAX_MAX)));
+    m_postpone_legal :
+    assume ((postpone_max >= 3'(POSTPONE_MAX_MIN)) && (postpone_max <= 3'(POSTPONE_MAX_MAX)));
     m_other_kind :
     assume (!other_event || ((other_cmd >= 3'(CMD_RFMAB)) && (other_cmd <= 3'(CMD_VRR))));
     m_other_alone : assume (!(other_event && handshake));
@@ -276,6 +280,8 @@ module crn_refresh_seq_formal
   logic        [     BANKS-1:0] pending_q;
   logic                         running_q;
   logic                         aged;
+  logic                         overdue;
+  logic                         floor_forced;
 
   always_comb begin
     owed_now  = POST_WIDTH'(owed);
@@ -292,6 +298,12 @@ module crn_refresh_seq_formal
       end
     end
     aged = aged && (owed_now >= rest_floor);
+    overdue = 1'b0;
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      if ({1'b0, age[s]} >= (AGE_WIDTH + 1)'({postpone_max, 2'b00})) begin
+        overdue = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -322,6 +334,8 @@ module crn_refresh_seq_formal
                   && running_q && (owed_now < due_level) && !aged;
   assign aged_due  = cand_valid && (cand_bus.klass[0] == CLASS_DUE) && (state == RANK_ACTIVE)
                   && running_q && aged;
+  assign floor_forced = cand_forced && (state == RANK_ACTIVE) && !start_q
+                     && (owed_now < $signed(POST_WIDTH'(force_level))) && (owed_now < rest_floor);
 
   always_comb begin
     if (check) begin
@@ -351,6 +365,10 @@ module crn_refresh_seq_formal
       // A newly forced set is the oldest set not yet done
       a_forced_oldest : assert (!cand_forced || start_q || lock_q || oldest);
 
+      // Where the rest of the round would pass the pull-in floor, only a set
+      // at 4 * POSTPONE_MAX forces the rank
+      a_forced_floor : assert (!floor_forced || overdue);
+
       // The taken request and a due event are for a set not yet done
       l_out_open : assert (!out_valid_q || out_all_bank_q || !done_q[out_set_q]);
       l_out_start : assert (!out_valid_q || !start_q || out_all_bank_q);
@@ -374,6 +392,7 @@ module crn_refresh_seq_formal
       c_settling_forced : cover (cand_forced && (state == RANK_SETTLING) && (done_q != '0));
       c_start_refab : cover (refab_event && start_q);
       c_aged_due : cover (aged_due && ((pending_q & cand_bus.banks[0]) != '0));
+      c_forced_floor : cover (floor_forced);
       c_postponed :
       cover (running_q && (state == RANK_ACTIVE) && (owed_now >= 1)
                            && (owed_now < due_level) && !cand_valid);

@@ -67,6 +67,7 @@ module crn_refresh_seq_props_sva
     logic [       BANKS-1:0]                pending_q;
     logic                                   running_q;
     logic                                   aged;
+    logic                                   overdue;
 
     always_comb begin
       per_bank       = active[r].ref_per_bank;
@@ -93,6 +94,10 @@ module crn_refresh_seq_props_sva
         end
       end
       aged   = aged && (int'(owed[r]) >= rest_floor);
+      overdue = 1'b0;
+      for (int s = 0; s < REFRESH_SETS; s++) begin
+        overdue = overdue || (int'(age[r][s]) >= SLOTS_PER_ROUND * int'(active[r].postpone_max));
+      end
 
       oldest = 1'b1;
       for (int s = 0; s < REFRESH_SETS; s++) begin
@@ -171,6 +176,13 @@ module crn_refresh_seq_props_sva
 
     p_forced_oldest :
     assert property (started_q && forced && per_bank && !start_q && !lock_q |-> oldest);
+
+    // Where the rest of the round would pass the pull-in floor, only a set at
+    // 4 * POSTPONE_MAX forces the rank
+    p_forced_floor :
+    assert property (started_q && forced && per_bank && !start_q && (state[r] == RANK_ACTIVE)
+                     && (int'(owed[r]) < int'(active[r].force_level))
+                     && (int'(owed[r]) < rest_floor) |-> overdue);
   end
 
 endmodule

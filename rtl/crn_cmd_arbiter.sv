@@ -149,16 +149,22 @@ module crn_cmd_arbiter
     end
   end
 
+  // An RFM of a forced rank is held back, also in the cycle after a refresh
+  // handshake in which the stale refresh candidate is skipped, because its
+  // window would keep the rank's next forced refresh off the port.
   for (genvar i = 0; i < SOURCES; i++) begin : g_eligible
     localparam int Rank = i % NUM_RANKS;
+    localparam int Kind = i / NUM_RANKS;
     logic window_hit;
     logic reserve_hit;
     logic stale;
+    logic rank_forced;
 
     assign window_hit = |(cand_banks[i] & block.window[Rank*BANKS+:BANKS]);
     assign reserve_hit = (cand_klass[i] != CLASS_FORCED) && |(cand_banks[i] & reserve_banks[Rank]);
     assign stale = ev_valid_q && ev_source_q[i];
-    assign eligible[i] = cand_valid[i] && !window_hit && !reserve_hit && !stale;
+    assign rank_forced = (Kind == KIND_RFM) && rank.forced[Rank];
+    assign eligible[i] = cand_valid[i] && !window_hit && !reserve_hit && !stale && !rank_forced;
   end
 
   // Rotation among RFM and VRR sources: rotate_q[a][b], a < b, is set while

@@ -79,12 +79,14 @@ module crn_refresh_seq
     rank_state_e                    state;
     logic                           per_bank;
     logic        [ FORCE_WIDTH-1:0] force_cfg;
+    logic        [ROUNDS_WIDTH-1:0] postpone_cfg;
     logic        [ROUNDS_WIDTH-1:0] pullin_cfg;
     logic        [       BANKS-1:0] rank_pending;
 
     assign state        = rank.state[r];
     assign per_bank     = cfg.active[r].ref_per_bank;
     assign force_cfg    = cfg.active[r].force_level;
+    assign postpone_cfg = cfg.active[r].postpone_max;
     assign pullin_cfg   = cfg.active[r].pullin_max;
     assign rank_pending = pending[r*BANKS+:BANKS];
 
@@ -139,7 +141,7 @@ module crn_refresh_seq
       end
 
       out_all_bank = !per_bank || start_q;
-      out_forced   = out_valid && (out_class == CLASS_FORCED);
+      out_forced   = (active && forced) || (settling && settle_valid_q);
       out_set      = ((out_class == CLASS_FORCED) || aged) ? forced_set_q : pref_set_q;
       out_banks    = out_all_bank ? '1 : set_banks(out_set);
     end
@@ -236,8 +238,13 @@ module crn_refresh_seq
     logic signed [SUM_WIDTH-1:0] left_term;
     logic        [  AGE_WIDTH:0] age_force;
     logic        [  AGE_WIDTH:0] age_due;
+    logic        [  AGE_WIDTH:0] age_late;
     logic                        age_forced;
     logic                        age_old;
+    logic                        age_overdue;
+    logic                        ab_room;
+    logic                        pb_room;
+    logic                        room;
     logic                        ab_due;
     logic                        pb_due;
     logic                        ab_pull;
@@ -251,14 +258,16 @@ module crn_refresh_seq
       left_term    = SUM_WIDTH'(left_q);
       age_force    = (AGE_WIDTH + 1)'(force_cfg) + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
       age_due      = (AGE_WIDTH + 1)'(force_cfg);
+      age_late     = (AGE_WIDTH + 1)'({postpone_cfg, 2'b00});
 
       due_level    = force_level - SUM_WIDTH'(SLOTS_PER_ROUND);
       if (due_level < SUM_WIDTH'(1)) begin
         due_level = SUM_WIDTH'(1);
       end
 
-      age_forced = 1'b0;
-      age_old    = 1'b0;
+      age_forced  = 1'b0;
+      age_old     = 1'b0;
+      age_overdue = 1'b0;
       for (int s = 0; s < REFRESH_SETS; s++) begin
         if ({1'b0, rank.age[r][s]} >= age_force) begin
           age_forced = 1'b1;
@@ -266,16 +275,24 @@ module crn_refresh_seq
         if ({1'b0, rank.age[r][s]} >= age_due) begin
           age_old = 1'b1;
         end
+        if ({1'b0, rank.age[r][s]} >= age_late) begin
+          age_overdue = 1'b1;
+        end
       end
 
-      forced  = (owed_now >= force_level) || age_forced || start_q;
+      // Room left above the pull-in floor for the rest of the round
+      ab_room = (owed_now - SUM_WIDTH'(SLOTS_PER_ROUND)) >= pullin_floor;
+      pb_room = (owed_now - left_term) >= pullin_floor;
+      room    = per_bank ? pb_room : ab_room;
 
-      // An old set may not take the balance past the pull-in limit
-      aged    = age_old && ((owed_now - left_term) >= pullin_floor);
+      // Below the floor an old set waits for the gap limit's last round
+      forced  = (owed_now >= force_level) || (age_forced && room) || age_overdue || start_q;
+
+      aged    = age_old && pb_room;
       ab_due  = (owed_now >= SUM_WIDTH'(SLOTS_PER_ROUND));
       pb_due  = (owed_now >= due_level) || aged || ((owed_now >= SUM_WIDTH'(1)) && (|free_q));
-      ab_pull = !pending_q && ((owed_now - SUM_WIDTH'(SLOTS_PER_ROUND)) >= pullin_floor);
-      pb_pull = (|free_q) && ((owed_now - left_term) >= pullin_floor);
+      ab_pull = !pending_q && ab_room;
+      pb_pull = (|free_q) && pb_room;
 
       ab_valid = forced || ab_due || ab_pull;
       pb_valid = forced || pb_due || pb_pull;

@@ -28,6 +28,7 @@ module crn_cmd_arbiter_sva
     input cfg_t                          active       [NUM_RANKS],
     input logic        [  NUM_RANKS-1:0] commit_wanted,
     input rank_state_e                   state        [NUM_RANKS],
+    input logic        [  NUM_RANKS-1:0] forced,
     input logic                          urgent_late
 );
 
@@ -143,6 +144,18 @@ module crn_cmd_arbiter_sva
   end
 
   // ---------------------------------------------------------------------------
+  // No RFM of a forced rank
+  // ---------------------------------------------------------------------------
+  // Eligibility in cycle t governs the load at the end of t + 1, which shows
+  // in t + 2 as a new request or an urgent replacement.
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_forced
+    a_no_rfm_when_forced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      forced[r] |-> ##2 !(fresh && held[NUM_RANKS+r]))
+    else $error("rank %0d: RFM loaded two cycles after the rank was forced", r);
+  end
+
+  // ---------------------------------------------------------------------------
   // No refresh or RFM of the old set after a commit load
   // ---------------------------------------------------------------------------
   // A rank loads only with no request of its own in the output register, so
@@ -213,5 +226,6 @@ bind crn_cmd_arbiter crn_cmd_arbiter_sva u_crn_cmd_arbiter_sva (
     .active(cfg.active),
     .commit_wanted(cfg.commit_wanted),
     .state(rank.state),
+    .forced(rank.forced),
     .urgent_late(err.urgent_late)
 );

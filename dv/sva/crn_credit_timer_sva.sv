@@ -22,6 +22,7 @@ module crn_credit_timer_sva
     input logic        [ FORCE_WIDTH-1:0] force_level,
     input logic        [ROUNDS_WIDTH-1:0] postpone_max,
     input logic        [ROUNDS_WIDTH-1:0] pullin_max,
+    input logic        [REFRESH_SETS-1:0] round_done,
     input logic        [WINDOW_WIDTH-1:0] open_length,
     input logic                           rank_block_next,
     input logic                           late
@@ -69,6 +70,9 @@ module crn_credit_timer_sva
   logic lowered;
   logic high_excused;
   logic low_excused;
+  logic overdue;
+  logic overdue_q;
+  logic [2:0] drop_slots_q;
   int open_cycles_q;
   int open_target_q;
   int owed_value;
@@ -90,25 +94,32 @@ module crn_credit_timer_sva
     owed_low     = -SLOTS_PER_ROUND * int'(pullin_max);
     gap_limit    = SLOTS_PER_ROUND * (int'(postpone_max) + 1);
     over         = (owed_value > owed_high);
+    overdue      = 1'b0;
     for (int s = 0; s < REFRESH_SETS; s++) begin
-      over = over || (int'(age_q[s]) > gap_limit);
+      over    = over || (int'(age_q[s]) > gap_limit);
+      overdue = overdue || (int'(age_q[s]) >= SLOTS_PER_ROUND * int'(postpone_max));
     end
 
     // A commit may lower TREFI below the accumulator, POSTPONE_MAX below the
     // balance or PULLIN_MAX above it, and a scheduler that breaks the urgent
-    // rule raises LATE_REFRESH. Each excuse lasts until the rank is back
-    // within its limits.
+    // rule raises LATE_REFRESH. A refresh handshaken while an age was at or
+    // above 4 * POSTPONE_MAX may take the balance below the floor, and so may
+    // the settling refreshes that complete the round it began. Each excuse
+    // lasts until the rank is back within its limits.
     lowered      = lowered_q || (trefi < trefi_prev_q);
     high_excused = high_excused_q || (postpone_max < postpone_prev_q) || late;
-    low_excused  = low_excused_q || (pullin_max < pullin_prev_q);
+    low_excused  = low_excused_q || (pullin_max < pullin_prev_q) || (drop_slots_q != '0);
   end
 
-  // Previous values, also through reset
+  // Previous values, also through reset. The handshake comes one cycle
+  // before its event, so overdue_q gives the state of the handshake cycle.
   always_ff @(posedge clk) begin
     owed_prev_q     <= owed_value;
     trefi_prev_q    <= trefi;
     postpone_prev_q <= postpone_max;
     pullin_prev_q   <= pullin_max;
+    overdue_q       <= overdue || ((state_q == RANK_SETTLING) && (round_done != '0));
+    drop_slots_q    <= overdue_q ? ev_slots : '0;
   end
 
   // Ledger of earned and accounted slots since the rank left OPENING
@@ -149,13 +160,16 @@ module crn_credit_timer_sva
   assert property (in_service(state_q) |-> owed_value == ledger_q)
   else $error("rank %0d: owed %0d differs from ledger %0d", RANK, owed_value, ledger_q);
 
-  // Above a lowered limit the balance waits for the forced refresh, and below
-  // a raised floor it only climbs, because no pull-in is allowed there
+  // Above a lowered limit the balance waits for the forced refresh. Below
+  // the floor it only climbs, because no pull-in is allowed there, except
+  // by the slots of a refresh forced by an overdue set and of the settling
+  // refreshes that complete its round.
   a_owed_bounded :
   assert property (in_service(
       state_q
   ) |-> ((owed_value <= owed_high) || high_excused) &&
-      ((owed_value >= owed_low) || (low_excused && (owed_value >= owed_prev_q))))
+      ((owed_value >= owed_low)
+       || (low_excused && (owed_value >= owed_prev_q - int'(drop_slots_q)))))
   else
     $error(
         "rank %0d: owed %0d outside [%0d, %0d], previous %0d",
@@ -267,6 +281,7 @@ bind crn_credit_timer crn_credit_timer_sva #(
     .force_level    (force_level),
     .postpone_max   (postpone_max),
     .pullin_max     (cfg.active[RANK].pullin_max),
+    .round_done     (rank.round_done[RANK]),
     .open_length    (open_length),
     .rank_block_next(block.rank_block_next[RANK]),
     .late           (err.late_refresh[RANK])

@@ -55,6 +55,10 @@ module crn_refresh_seq_sva
     int               sets_left;
     int               owed_value;
     int               pullin_floor;
+    int               round_slots;
+    logic             room;
+    logic             age_forced;
+    logic             age_overdue;
     logic             forced_due;
 
     logic             ev_refab;
@@ -70,11 +74,18 @@ module crn_refresh_seq_sva
       sets_left        = REFRESH_SETS - $countones(round_done[r]);
       owed_value       = int'(owed[r]);
       pullin_floor     = -SLOTS_PER_ROUND * int'(active[r].pullin_max);
-      forced_due       = (owed_value >= int'(active[r].force_level));
+      round_slots      = active[r].ref_per_bank ? sets_left : SLOTS_PER_ROUND;
+      room             = (owed_value - round_slots >= pullin_floor);
+      age_forced       = 1'b0;
+      age_overdue      = 1'b0;
       for (int s = 0; s < REFRESH_SETS; s++) begin
-        forced_due = forced_due
-                  || (int'(age[r][s]) >= int'(active[r].force_level) + SLOTS_PER_ROUND);
+        age_forced  = age_forced
+                   || (int'(age[r][s]) >= int'(active[r].force_level) + SLOTS_PER_ROUND);
+        age_overdue = age_overdue
+                   || (int'(age[r][s]) >= SLOTS_PER_ROUND * int'(active[r].postpone_max));
       end
+      forced_due = (owed_value >= int'(active[r].force_level)) || (age_forced && room)
+                || age_overdue;
       ev_refab  = ev_mine && (ev_cmd == CMD_REFAB);
       due_level = int'(active[r].force_level) - SLOTS_PER_ROUND;
       if (due_level < 1) begin
@@ -187,6 +198,12 @@ module crn_refresh_seq_sva
     a_forced_class :
     assert property ((state[r] == RANK_ACTIVE) |-> presented_forced == (forced_due || start_q))
     else $error("rank %0d: forced %0b, expected %0b", r, presented_forced, forced_due);
+
+    // Past the pull-in floor only the gap limit's last round forces the rank
+    a_forced_floor :
+    assert property ((state[r] == RANK_ACTIVE) && presented_forced && !start_q
+                     && (owed_value < int'(active[r].force_level)) && !room |-> age_overdue)
+    else $error("rank %0d: forced at owed %0d with no room and no overdue set", r, owed_value);
 
     // A commit that clears REF_PER_BANK makes the forced refresh a REFab
     a_forced_locked :

@@ -263,6 +263,7 @@ module crn_arbiter_tb;
   int          finish_wait   [NUM_RANKS];
   bit          state_changes;
   bit          mode_changes;
+  bit          force_changes;
 
   task automatic randomize_windows(input int r);
     cfg_t c;
@@ -285,6 +286,7 @@ module crn_arbiter_tb;
     logic [BANKS-1:0]       cand_banks[SOURCES];
     rank_state_e            state[NUM_RANKS];
     bit                     per_bank[NUM_RANKS];
+    bit                     forced[NUM_RANKS];
     logic [TOTAL_BANKS-1:0] window;
     bit                     valid;
     bit                     urgent;
@@ -382,6 +384,8 @@ module crn_arbiter_tb;
   int unsigned                  loads;
   int unsigned                  priority_checks;
   int unsigned                  set_window_checks;
+  int unsigned                  rfm_loads;
+  int unsigned                  rfm_forced_cycles;
   int unsigned                  source_issues     [SOURCES];
 
   task automatic check_cycle();
@@ -510,6 +514,14 @@ module crn_arbiter_tb;
       if (issue_bus.req_urgent && klass < CLASS_CEILING && !earned) begin
         fail($sformatf("request id %0d loaded urgent at class %0d", id, klass));
       end
+      // No RFM of a rank that met a class-3 condition in the eligibility cycle
+      if (s / NUM_RANKS == 1) begin
+        rfm_loads++;
+        if (hist[slot(2)].forced[issue_bus.req_rank]) begin
+          fail($sformatf("RFM id %0d of rank %0d loaded after the rank was forced", id,
+                         issue_bus.req_rank));
+        end
+      end
       if (s >= NUM_RANKS && prev.state[issue_bus.req_rank] != RANK_ACTIVE) begin
         fail($sformatf(
              "RFM or VRR loaded for rank %0d in state %s",
@@ -566,6 +578,7 @@ module crn_arbiter_tb;
           if (!(prev.state[r] == RANK_ACTIVE || (k < NUM_RANKS && prev.state[r] == RANK_SETTLING)))
             clear = 1'b0;
           if (prev.per_bank[r] || two.per_bank[r]) clear = 1'b0;
+          if ((k / NUM_RANKS == 1) && two.forced[r]) clear = 1'b0;
           if ((two.cand_banks[k] & two.window[r*BANKS+:BANKS]) != '0) clear = 1'b0;
           if (hist[slot(
                   2
@@ -753,6 +766,26 @@ module crn_arbiter_tb;
     end
   endtask
 
+  // A rank stays forced for a while, as it does through the cycle after a
+  // refresh handshake, and whenever its refresh candidate is class 3
+  task automatic drive_forced();
+    if (!force_changes) begin
+      return;
+    end
+    /* verilator unroll_disable */
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (chance(8)) begin
+        rank_bus.forced[r] = chance(40);
+      end
+      if (cand[r].valid && cand[r].klass == CLASS_FORCED) begin
+        rank_bus.forced[r] = 1'b1;
+      end
+      if (rank_bus.forced[r] && cand[NUM_RANKS+r].valid) begin
+        rfm_forced_cycles++;
+      end
+    end
+  endtask
+
   task automatic drive_mode();
     if (!mode_changes || !chance(1)) begin
       return;
@@ -784,6 +817,7 @@ module crn_arbiter_tb;
     for (int r = 0; r < NUM_RANKS; r++) begin
       h.state[r]    = rank_bus.state[r];
       h.per_bank[r] = cfg_bus.active[r].ref_per_bank;
+      h.forced[r]   = rank_bus.forced[r];
     end
     h.window      = block_bus.window;
     h.valid       = issue_bus.req_valid;
@@ -831,6 +865,7 @@ module crn_arbiter_tb;
     // Inputs of this cycle, seen after the previous edge
     update_sources();
     drive_states();
+    drive_forced();
     drive_mode();
     drive_sources();
     block_bus.window  = window_now();
@@ -882,6 +917,7 @@ module crn_arbiter_tb;
       state[r] = RANK_DISABLED;
       finish_wait[r] = 0;
       rank_bus.state[r] = RANK_DISABLED;
+      rank_bus.forced[r] = 1'b0;
     end
     /* verilator unroll_disable */
     for (int k = 0; k < count; k++) begin
@@ -1217,6 +1253,8 @@ module crn_arbiter_tb;
     loads             = 0;
     priority_checks   = 0;
     set_window_checks = 0;
+    rfm_loads         = 0;
+    rfm_forced_cycles = 0;
     /* verilator unroll_disable */
     for (int s = 0; s < SOURCES; s++) begin
       source_issues[s] = 0;
@@ -1283,6 +1321,7 @@ module crn_arbiter_tb;
     allow_forced         = 1'b1;
     state_changes        = 1'b0;
     mode_changes         = 1'b0;
+    force_changes        = 1'b0;
     ready_mode           = 1;
     urgent_budget        = 0;
     urgent_seen          = 0;
@@ -1297,9 +1336,10 @@ module crn_arbiter_tb;
     end
 
     case (test)
-      "arbiter_random": begin
+      "arbiter_random", "arbiter_rfm_forced": begin
         state_changes = 1'b1;
         mode_changes  = 1'b1;
+        force_changes = (test == "arbiter_rfm_forced");
         while (cycle < cycles && cycle < WATCHDOG) begin
           if (chance(1) && chance(30)) begin
             ready_mode   = pick(5);
@@ -1320,6 +1360,10 @@ module crn_arbiter_tb;
                promotions,
                priority_checks
                ));
+        end
+        if (force_changes && (rfm_loads == 0 || rfm_forced_cycles == 0)) begin
+          fail($sformatf("random run missed a case: RFM loads %0d, forced RFM cycles %0d",
+                         rfm_loads, rfm_forced_cycles));
         end
       end
       "arbiter_directed": begin
@@ -1355,6 +1399,8 @@ module crn_arbiter_tb;
              cycle, loads, handshakes, replacements, promotions);
     $display("         %0d URGENT_LATE pulses, %0d priority comparisons", late_pulses,
              priority_checks);
+    $display("         %0d RFM loads, %0d cycles with an RFM of a forced rank", rfm_loads,
+             rfm_forced_cycles);
     if (errors == 0) begin
       $display("TEST %s PASSED", test);
     end else begin

@@ -13,6 +13,7 @@ module crn_refresh_tb;
   int          cycles;
   bit          stall_test;
   bit          pullin_zero;
+  bit          floor_test;
 
   localparam int STEP_1X = REFRESH_SETS << FRAC_BITS;
   localparam int STEP_2X = (2 * REFRESH_SETS) << FRAC_BITS;
@@ -144,6 +145,11 @@ module crn_refresh_tb;
   int       sr_phase      [NUM_RANKS];
   int       sr_left       [NUM_RANKS];
   int       en_left       [NUM_RANKS];
+  bit       floor_commit  [NUM_RANKS];
+  bit       floor_event   [NUM_RANKS];
+  int       floor_commits;
+  int       floor_falls   [NUM_RANKS];
+  int       floor_owed    [NUM_RANKS];
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -191,6 +197,26 @@ module crn_refresh_tb;
     c.pullin_max   = ROUNDS_WIDTH'(pullin_zero ? 0 : urand(1, PULLIN_MAX_MAX));
     c.force_level  = FORCE_WIDTH'(urand(1, SLOTS_PER_ROUND * postpone - SLOTS_PER_ROUND));
     c.ref_per_bank = urand(0, 1) == 1;
+    return c;
+  endfunction
+
+  // Pull-in test: ranks 0 and 1 in all-bank mode, 2 and 3 in per-bank mode,
+  // each pulled in from the reset limits and then given PULLIN_MAX 1 and
+  // FORCE_LEVEL 1, with POSTPONE_MAX 2 on even and 4 on odd ranks
+  function automatic cfg_t floor_start_cfg(input int r);
+    cfg_t c = CFG_RESET;
+    c.trefi        = TREFI_WIDTH'(1000 << FRAC_BITS);
+    c.trfc_ab      = WINDOW_WIDTH'(urand(2, 40));
+    c.trfc_sb      = WINDOW_WIDTH'(urand(2, 40));
+    c.ref_per_bank = (r >= 2);
+    return c;
+  endfunction
+
+  function automatic cfg_t floor_lowered_cfg(input int r);
+    cfg_t c = cfg_bus.active[r];
+    c.postpone_max = ROUNDS_WIDTH'((r % 2 == 0) ? 2 : 4);
+    c.pullin_max   = ROUNDS_WIDTH'(1);
+    c.force_level  = FORCE_WIDTH'(1);
     return c;
   endfunction
 
@@ -262,6 +288,9 @@ module crn_refresh_tb;
     bit   pull;
     bit   free;
     bit   aged;
+    bit   age_forced;
+    bit   overdue;
+    bit   room;
     int   due_level;
     int   sets_left;
     int   best;
@@ -270,13 +299,20 @@ module crn_refresh_tb;
     klass   = CLASS_PULLIN;
     allowed = '0;
 
-    forced  = (m_owed[r] >= int'(c.force_level)) || m_start[r];
-    aged    = 1'b0;
+    aged       = 1'b0;
+    age_forced = 1'b0;
+    overdue    = 1'b0;
     for (int s = 0; s < REFRESH_SETS; s++) begin
-      if (m_age[r][s] >= int'(c.force_level) + SLOTS_PER_ROUND) forced = 1'b1;
+      if (m_age[r][s] >= int'(c.force_level) + SLOTS_PER_ROUND) age_forced = 1'b1;
+      if (m_age[r][s] >= SLOTS_PER_ROUND * int'(c.postpone_max)) overdue = 1'b1;
       if (m_age[r][s] >= int'(c.force_level)) aged = 1'b1;
     end
     sets_left = REFRESH_SETS - $countones(m_round[r]);
+
+    // An age forces the rank within the pull-in limit, or at any balance
+    // once it reaches 4 * POSTPONE_MAX
+    room   = m_owed[r] - (c.ref_per_bank ? sets_left : SLOTS_PER_ROUND) >= floor_owed;
+    forced = (m_owed[r] >= int'(c.force_level)) || m_start[r] || (age_forced && room) || overdue;
 
     if (m_state[r] == RANK_SETTLING) begin
       valid  = (m_owed[r] > 0) || (m_round[r] != '0) || m_start[r];
@@ -557,7 +593,7 @@ module crn_refresh_tb;
       ready = (oreg.urgent_wait >= oreg.urgent_limit);
       oreg.urgent_wait++;
     end else begin
-      ready = !withhold && (urand(0, 3) == 0);
+      ready = floor_test || (!withhold && (urand(0, 3) == 0));
     end
     if (stalled) ready = 1'b0;
     hs            = oreg.valid && ready;
@@ -635,7 +671,35 @@ module crn_refresh_tb;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
+  task automatic floor_step();
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if ((en_left[r] > 0) && (--en_left[r] == 0)) cfg_bus.rank_en[r] = 1'b1;
+
+      // The set loads at the end of a cycle at a round boundary with nothing
+      // of the rank at the port or in its issue event, and the units see it
+      // from this cycle. The model takes it for this cycle's candidate too.
+      if (!floor_commit[r] && (m_state[r] == RANK_ACTIVE) && (m_owed[r] <= -10)
+          && (m_round[r] == '0) && !(oreg.valid && (oreg.rank == r)) && !floor_event[r]
+          && !(ev_next_valid && (ev_next.rank == r))) begin
+        cfg_bus.active[r] = floor_lowered_cfg(r);
+        cfg_prev[r]       = cfg_bus.active[r];
+        floor_commit[r]   = 1'b1;
+        floor_commits++;
+      end
+      if (floor_commit[r] && (m_owed[r] < -SLOTS_PER_ROUND * int'(cfg_bus.active[r].pullin_max))
+          && (m_owed[r] < floor_owed[r])) begin
+        floor_falls[r]++;
+      end
+      floor_owed[r] = m_owed[r];
+      floor_event[r] = ev_next_valid && (ev_next.rank == r);
+    end
+  endtask
+
   task automatic stimulus_step();
+    if (floor_test) begin
+      floor_step();
+      return;
+    end
     for (int r = 0; r < NUM_RANKS; r++) begin
       // Rate
       if (urand(0, 299) == 0) rate_2x[r] = !rate_2x[r];
@@ -714,6 +778,10 @@ module crn_refresh_tb;
     for (int r = 0; r < NUM_RANKS; r++) begin
       cfg_bus.rank_en[r] = 1'b0;
       en_left[r]         = urand(1, 200);
+      if (floor_test) begin
+        cfg_bus.active[r] = floor_start_cfg(r);
+        floor_commit[r]   = 1'b0;
+      end
     end
     drive_port();
     repeat (length) begin
@@ -732,7 +800,8 @@ module crn_refresh_tb;
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = DEFAULT_CYCLES;
     stall_test  = (test == "refresh_stall");
     pullin_zero = (test == "refresh_pullin_zero");
-    if (!stall_test && !pullin_zero && (test != "refresh_random")) begin
+    floor_test  = (test == "refresh_age_floor");
+    if (!stall_test && !pullin_zero && !floor_test && (test != "refresh_random")) begin
       $fatal(1, "unknown test %s", test);
     end
     void'($urandom(seed));
@@ -750,13 +819,18 @@ module crn_refresh_tb;
     withhold      = 1'b0;
     withhold_left = 0;
     stall_start   = cycles / 4;
-    rate_2x       = '0;
+    rate_2x       = floor_test ? '1 : '0;
+    floor_commits = 0;
     sr_req        = '0;
     pending       = '0;
     pending_prev  = '0;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      cfg_bus.active[r]  = random_cfg();
+      cfg_bus.active[r]  = floor_test ? floor_start_cfg(r) : random_cfg();
       cfg_bus.rank_en[r] = 1'b0;
+      floor_commit[r]    = 1'b0;
+      floor_event[r]     = 1'b0;
+      floor_falls[r]     = 0;
+      floor_owed[r]      = 0;
       sr_phase[r]        = 0;
       sr_left[r]         = 0;
       earned_total[r]    = 0;
@@ -803,8 +877,25 @@ module crn_refresh_tb;
       fail("run did not reach both modes, forced and pull-in candidates");
     end
     checks++;
-    if (!pullin_zero && ((start_pb_seen == 0) || (postponed_seen == 0))) begin
+    if (!pullin_zero && !floor_test && ((start_pb_seen == 0) || (postponed_seen == 0))) begin
       fail("run did not reach a per-bank start REFab and a postponed due REFsb");
+    end
+
+    // A commit of each rank before and after the reset, and a fall below the
+    // floor on the ranks whose gap limit comes first
+    if (floor_test) begin
+      $display("floor commits %0d, refreshes below the floor %0d %0d %0d %0d", floor_commits,
+               floor_falls[0], floor_falls[1], floor_falls[2], floor_falls[3]);
+      checks++;
+      if (floor_commits != 2 * NUM_RANKS) begin
+        fail($sformatf("%0d floor commits, expected %0d", floor_commits, 2 * NUM_RANKS));
+      end
+      for (int r = 0; r < NUM_RANKS; r += 2) begin
+        checks++;
+        if (floor_falls[r] == 0) begin
+          fail($sformatf("rank %0d never passed below the floor", r));
+        end
+      end
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
       checks++;
