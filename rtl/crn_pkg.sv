@@ -38,7 +38,7 @@ package crn_pkg;
   localparam int WINDOW_WIDTH       = 10;
   localparam int RAA_WIDTH          = 10;
   localparam int OWED_WIDTH         = 8;
-  localparam int AGE_WIDTH          = 6;
+  localparam int AGE_WIDTH          = 7;
   localparam int ROUNDS_WIDTH       = 3;
   localparam int FORCE_WIDTH        = 5;
   localparam int TRK_PERIOD_WIDTH   = 10;
