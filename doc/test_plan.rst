@@ -14,7 +14,10 @@ top-level testbench drives the engine of each build through bus-functional
 models of the APB4 master, the command scheduler and the DRAM ranks, and checks
 it against a transaction-level reference model written from the interface
 specification. A rank checker flags a refresh gap, a lost or duplicated credit
-and any command that enters a blocked window. The arbiter, guard, refresh
+and any command that enters a blocked window. It also fails an RFM request
+that first appears at the port in cycle *t* when the model's class-3
+condition held for its rank in cycle *t* - 2 (interface specification,
+section 6.5). The arbiter, guard, refresh
 sequencer, activation accounting, tracker, tracker table pipeline and
 register header have unit testbenches of their own. Bound checker modules hold the concurrent assertions
 (``dv/sva``) and the cover points of this plan (``dv/cover``).
@@ -60,9 +63,12 @@ postpone_max_commit     a commit to POSTPONE_MAX 2 and FORCE_LEVEL 4 while  LATE
 1.2 Repair tests
 ----------------
 
-The following tests hold cases in which release 1.0 broke a rule of the
-interface specification or stopped on a checker with legal input. Each runs
-on the base build with seed 1, and those marked (T) also on the tracker build.
+The following tests hold cases in which an earlier revision broke a rule of
+the interface specification or stopped on a checker with legal input. Each
+runs on the base build with seed 1, and those marked (T) also on the tracker
+build. The unit tests ``refresh_age_floor`` (refresh sequencer, forcing by age
+below the pull-in floor in both modes) and ``arbiter_rfm_forced`` (arbiter,
+no RFM loaded for a forced rank) hold the same rules at the units' ports.
 
 ========================  ================================================  ==================================================
 Test                      Stimulus                                          Checked
@@ -77,8 +83,8 @@ rep_commit_force_level    a commit lowering FORCE_LEVEL to 2 at balance 3   drai
                                                                             (4.3, 6.2, 8.1)
 rep_commit_pullin_class   a commit lowering PULLIN_MAX to 1 at balance -4   no pull-in candidate or request after the load
 (T)                       as a pull-in becomes allowed                      (6.3, 8.1)
-rep_pullin_zero           CREDIT writes with PULLIN_MAX 0                   PSLVERR and CREDIT unchanged (8.3)
-rep_credit_rule           writes on both sides of every edge of the         PSLVERR exactly where the refresh rule is broken,
+rep_pullin_zero (T)       CREDIT writes with PULLIN_MAX 0                   PSLVERR and CREDIT unchanged (8.3)
+rep_credit_rule (T)       writes on both sides of every edge of the         PSLVERR exactly where the refresh rule is broken,
                           refresh rule                                      with a read-back after each (8.3)
 rep_req_reset_gate (T)    ``rst_n`` falls while a request waits and         ``req_valid`` low in every cycle with ``rst_n``
                           ``req_ready`` is high                             low (3.2)
@@ -88,6 +94,29 @@ rep_commit_mode_forced    a commit to all-bank mode loading while a         the 
                           per-bank rank is forced                           8.1)
 rep_commit_pullin_low     a commit lowering PULLIN_MAX while the balance    no error, the balance never falls below where it
                           is at -16                                         was while it is below the new limit (6.2, 8.1)
+rep_pb_rfm_hold (T)       four per-bank ranks at 2x, TRFC_SB 2, TRFM_SB     balance within 16 and every age within 20, no
+                          1,023, TREFI 3,088.0 (the rule's least), RAA_IMT  LATE_REFRESH, OWED and REF_COUNT against the
+                          1, 0.3 ACTs a cycle, no bank pending, req_ready   model, no RFM of a forced rank, TREFI one step
+                          high                                              lower refused (6.2, 6.5, 8.3)
+rep_pb_rfm_hold_875 (T)   the same with TRFM_SB 875                         the same
+rep_rule_edge_pb (T)      four per-bank ranks at 2x, reset windows, TREFI   the same, with forced REFsbs, class-2 RFMsbs and
+                          3,576.0, an RFM always waiting, class-2 RFMs      48-cycle urgent waits seen (6.6, 8.3)
+                          from RAA_MMT 24, urgent requests taken in their
+                          48th urgent cycle
+rep_age_floor_hold (T)    a per-bank rank ends a round at -2 with ages 5,   no request while owed - 4 < -4, a forced REFab
+                          4, 3, 0 and loads PULLIN_MAX 1, FORCE_LEVEL 1     within 8 cycles of balance 0, no error (6.2, 6.3)
+                          and all-bank mode
+rep_age_floor_gap (T)     an all-bank rank at -16 with ages 0 loads         a REFab below the floor only at an age of 8, the
+                          POSTPONE_MAX 2, PULLIN_MAX 1, FORCE_LEVEL 1       balance below -4 with no error, every age within
+                                                                            12 (6.2, 6.3)
+credit_trefi_drop (T)     four all-bank ranks with accumulators near TREFI  85 slots one a cycle, OWED against the model,
+                          0xFFFFFF load TREFI 0x030400, urgent requests     LATE_REFRESH, ranks back within limits, ages above
+                          taken in their 48th cycle                         63 (6.1, 6.2)
+credit_trefi_drop_pb (T)  the same in per-bank mode, to 0x0C1000            21 slots one a cycle, each forced REFsb on the
+                                                                            open set of the largest age (6.1, 6.4)
+credit_trefi_drop_mode    per-bank ages 2, 3, 0, 1, to all-bank mode at     with ages above 63 each forced REFsb on the open
+(T)                       0x030400, back to per-bank mode after 68          set of the largest age (6.4)
+                          catch-up slots
 ========================  ================================================  ==================================================
 
 2. Coverage

@@ -46,6 +46,7 @@ module crn_tb
       finished = 1'b1;
       failed   = 1'b1;
       $display("TEST %s FAILED: cycle %0d: %s", test_name, cycle, msg);
+      $fflush;
       $finish;
     end
   endtask
@@ -247,6 +248,8 @@ module crn_tb
   crn_tb_tests_ref u_tests_ref ();
 
   crn_tb_tests_rep u_tests_rep ();
+
+  crn_tb_tests_keep u_tests_keep ();
 
   crn_tb_tests u_tests (
       .clk    (clk),

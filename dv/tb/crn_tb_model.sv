@@ -93,6 +93,9 @@ module crn_tb_model
   // Lowest balance allowed in the next cycle. It is -4 * PULLIN_MAX, or the
   // balance itself while a commit that lowered PULLIN_MAX left it below that
   // limit, because the engine cannot undo a pull-in (sections 6.2 and 8.1).
+  // Only a refresh handshaken while an age of its rank was at or above
+  // 4 * POSTPONE_MAX, or a settling REFsb that completes a round, may take
+  // the balance further down (section 6.2).
   int          pull_floor      [     RANKS];
   int          max_age         [     RANKS];
   int          sr_entries      [     RANKS];
@@ -114,6 +117,7 @@ module crn_tb_model
   int          hsp_cmd;
   int          hsp_rank;
   logic [31:0] hsp_banks;
+  bit          hsp_gap;
   logic [ 3:0] sr_d1;
   logic [ 3:0] sr_d2;
   int          urgent_wait;
@@ -153,12 +157,28 @@ module crn_tb_model
     return m;
   endfunction
 
-  // Balance, ages and round as the registers would show them in this cycle
+  // Sets a round still needs: four in all-bank mode, the open sets in
+  // per-bank mode
+  function automatic int sets_left(input int r);
+    if (active[r].ref_per_bank == 0) return SETS;
+    return SETS - $countones(round_done[r]);
+  endfunction
+
+  // Balance, ages and round as the registers would show them in this cycle.
+  // An age of FORCE_LEVEL + 4 forces the rank only while the round left
+  // keeps the balance within the pull-in limit, and an age of
+  // 4 * POSTPONE_MAX forces it at any balance (section 6.3). A settling rank
+  // with nothing owed and an empty round has no refresh candidate whatever
+  // its ages (section 7.3).
   function automatic bit forced_now(input int r);
     if (!credit_state(state[r])) return 1'b0;
     if (start_pend[r]) return 1'b1;
+    if ((state[r] == S_SETTLING) && (owed[r] <= 0) && (round_done[r] == 4'b0)) return 1'b0;
     if (owed[r] >= active[r].force_level) return 1'b1;
-    if (max_age_of(r) >= active[r].force_level + 4) return 1'b1;
+    if ((max_age_of(r) >= active[r].force_level + 4) &&
+        (owed[r] - sets_left(r) >= -4 * active[r].pullin_max))
+      return 1'b1;
+    if (max_age_of(r) >= 4 * active[r].postpone_max) return 1'b1;
     if (state[r] == S_SETTLING) begin
       if (owed[r] > 0) return 1'b1;
       if (round_done[r] != 4'b0) return 1'b1;
@@ -277,6 +297,7 @@ module crn_tb_model
       err         <= '0;
       irq_exp     <= 1'b0;
       hsp_valid   <= 1'b0;
+      hsp_gap     <= 1'b0;
       sr_d1       <= '0;
       sr_d2       <= '0;
       urgent_wait <= 0;
@@ -604,6 +625,7 @@ module crn_tb_model
           end
         end
         if (owed_n[r] >= floor_n) pull_floor[r] <= floor_n;
+        else if (hsp_valid && hsp_gap && (hsp_rank == r)) pull_floor[r] <= owed_n[r];
         else if (owed_n[r] > pull_floor[r]) pull_floor[r] <= owed_n[r];
       end
 
@@ -614,6 +636,9 @@ module crn_tb_model
       hsp_cmd   <= int'(req_cmd);
       hsp_rank  <= int'(req_rank);
       hsp_banks <= req_banks;
+      hsp_gap   <= hs && cmd_is_ref(int'(req_cmd)) &&
+          ((max_age_of(int'(req_rank)) >= 4 * active[req_rank].postpone_max) ||
+           ((state[req_rank] == S_SETTLING) && (round_done[req_rank] != 4'b0)));
       if (hs) begin
         rr = int'(req_rank);
         w  = cmd_window(active[rr], int'(req_cmd));

@@ -88,6 +88,10 @@ module crn_tb_rank_chk
   int                    n_choice_checked;
   int                    n_choice_clean;
 
+  // Class-3 condition of each rank one and two cycles back (section 6.5)
+  bit                    forced_hist     [2] [RANKS];
+  int                    n_rfm_checked;
+
   // ---------------------------------------------------------------------------
   // Handshake log
   // ---------------------------------------------------------------------------
@@ -174,6 +178,8 @@ module crn_tb_rank_chk
   endtask
 
   final begin
+    $display("rank checker: %0d new RFM requests checked against the class-3 condition of their rank",
+             n_rfm_checked);
     if (crn_tb.failed) begin
       $display("rank checker: last handshakes, oldest first");
       for (int i = 0; i < LOG_DEPTH; i++) begin
@@ -203,6 +209,10 @@ module crn_tb_rank_chk
     check_closed      = 1'b1;
     n_choice_checked  = 0;
     n_choice_clean    = 0;
+    n_rfm_checked     = 0;
+    for (int k = 0; k < 2; k++) begin
+      for (int q = 0; q < RANKS; q++) forced_hist[k][q] = 1'b0;
+    end
     for (int k = 0; k < CHOICE_DEPTH; k++) begin
       pend_hist[k] = '0;
       for (int q = 0; q < RANKS; q++) begin
@@ -388,6 +398,15 @@ module crn_tb_rank_chk
              (crn_tb.u_model.commit_load[r] == cycle - 2))) begin
           do_fail($sformatf("%s of rank %0d loaded in the cycle of its commit load (%0d) or the next",
                             cmd_name(cmd), r, crn_tb.u_model.commit_load[r]));
+        end
+        // An RFM shown first in cycle t was eligible in t - 2, so its rank
+        // met no class-3 condition then (section 6.5)
+        if (cmd_is_rfm(cmd)) begin
+          n_rfm_checked <= n_rfm_checked + 1;
+          if (forced_hist[1][r]) begin
+            do_fail($sformatf("%s of rank %0d shown first in cycle %0d, its rank forced in cycle %0d",
+                              cmd_name(cmd), r, cycle, cycle - 2));
+          end
         end
       end
       if (crn_tb.u_model.start_pend[r]) begin
@@ -646,13 +665,14 @@ module crn_tb_rank_chk
     // every bank blocked only with the tracker's help is counted, not failed,
     // and the read test checks that count.
     // A start REFab drains all 32 banks of a per-bank rank until its window
-    // takes over (section 4.3). The masks are read only in the next cycle of
+    // takes over, and in the cycle after a commit load the mask still shows
+    // the old set's drain (section 4.3). The masks are read only in the next cycle of
     // a rank under this check, so they are built for those ranks alone.
     for (int k = 0; k < RANKS; k++) begin
       pb_now[k] = rst_n && (crn_tb.u_model.state[k] == S_ACTIVE) &&
           (crn_tb.u_model.active[k].ref_per_bank != 0) &&
           (crn_tb.u_model.last_state_chg[k] < cycle - 3) && !crn_tb.u_model.start_pend[k] &&
-          (crn_tb.u_model.start_hs[k] < cycle - 2);
+          (crn_tb.u_model.start_hs[k] < cycle - 2) && (crn_tb.u_model.commit_load[k] < cycle - 1);
       any_now[k*BANKS+:BANKS]  = '0;
       soft_now[k*BANKS+:BANKS] = '0;
       if (pb_now[k]) begin
@@ -699,6 +719,10 @@ module crn_tb_rank_chk
       owed_hist[0][q]  <= crn_tb.u_model.owed[q];
       round_hist[0][q] <= crn_tb.u_model.round_done[q];
       for (int st = 0; st < SETS; st++) age_hist[0][q][st] <= crn_tb.u_model.age[q][st];
+    end
+    for (int q = 0; q < RANKS; q++) begin
+      forced_hist[1][q] <= forced_hist[0][q];
+      forced_hist[0][q] <= crn_tb.u_model.forced_now(q);
     end
     soft_blocked_q <= soft_now;
     any_blocked_q  <= any_now;

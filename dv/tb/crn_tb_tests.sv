@@ -1235,6 +1235,8 @@ module crn_tb_tests
           crn_tb.u_tests_trk.run_test(crn_tb.test_name);
         end else if (crn_tb.u_tests_rep.has_test(crn_tb.test_name)) begin
           crn_tb.u_tests_rep.run_test(crn_tb.test_name);
+        end else if (crn_tb.u_tests_keep.has_test(crn_tb.test_name)) begin
+          crn_tb.u_tests_keep.run_test(crn_tb.test_name);
         end else crn_tb.fail($sformatf("unknown test %s", crn_tb.test_name));
       end
     endcase

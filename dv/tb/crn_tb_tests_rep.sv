@@ -340,6 +340,7 @@ module crn_tb_tests_rep
     logic [31:0] w;
     bit          err;
     crn_tb.watchdog_limit = 20_000;
+    crn_tb.u_tests_trk.hot_auto = 1'b0;
     c = cfg_reset();
     crn_tb.u_tests.start(c, 4'b0000);
     for (int pm = 2; pm <= 4; pm++) begin
@@ -382,6 +383,7 @@ module crn_tb_tests_rep
     cfg_t kept;
     int   edge_ab;
     crn_tb.watchdog_limit = 20_000;
+    crn_tb.u_tests_trk.hot_auto = 1'b0;
     kept = cfg_reset();
     crn_tb.u_tests.start(kept, 4'b0000);
 
@@ -617,6 +619,603 @@ module crn_tb_tests_rep
   endtask
 
   // ---------------------------------------------------------------------------
+  // rep_age_floor_hold, rep_age_floor_gap
+  // ---------------------------------------------------------------------------
+  // An age of FORCE_LEVEL + 4 forces a rank only while owed - n >= -4 *
+  // PULLIN_MAX, and an age of 4 * POSTPONE_MAX forces it at any balance. Only
+  // the second kind may take the balance below the floor (sections 6.2 and
+  // 6.3), and the model's classes and balance check follow this.
+  task automatic wait_slot(input int r, input int timeout);
+    int mark;
+    int limit;
+    mark  = crn_tb.u_model.earned[r];
+    limit = now() + timeout;
+    while (crn_tb.u_model.earned[r] == mark) begin
+      if (now() > limit) crn_tb.fail($sformatf("rank %0d earned no slot in %0d cycles", r, timeout));
+      @(negedge crn_tb.clk);
+    end
+  endtask
+
+  // One set of rank r shows no pending bank until its REFsb is handshaken
+  task automatic release_set(input int r, input int set, input int timeout);
+    int limit;
+    crn_tb.u_sched.pend_extra[r*BANKS+:BANKS] = ~set_mask(set);
+    limit = now() + timeout;
+    forever begin
+      @(negedge crn_tb.clk);
+      if (crn_tb.req_valid && (int'(crn_tb.req_rank) == r)) begin
+        if ((int'(crn_tb.req_cmd) != C_REFSB) || (crn_tb.req_banks != set_mask(set))) begin
+          crn_tb.fail($sformatf("%s banks %08h of rank %0d shown, expected the REFsb of set %0d",
+                                cmd_name(int'(crn_tb.req_cmd)), crn_tb.req_banks, r, set));
+        end
+        if (crn_tb.req_ready) break;
+      end
+      if (now() > limit) crn_tb.fail($sformatf("no REFsb of set %0d after its banks cleared", set));
+    end
+    pend_rank(r, 1'b1);
+  endtask
+
+  // Rank 0 per-bank at 2x with POSTPONE_MAX 4, PULLIN_MAX 3 and FORCE_LEVEL
+  // 7, req_ready high. From the pull-in limit with every bank pending the
+  // rank is due by age every 7 slots and refreshes its four sets together,
+  // which brings it to a round boundary at -3 with every age 0. Sets 0 to 3
+  // are then cleared of pending banks one at a time, at slots 0, 1, 2 and 5
+  // of the next round. A commit to POSTPONE_MAX 4, PULLIN_MAX 1, FORCE_LEVEL
+  // 1 and all-bank mode, requested inside that round, loads at its end with
+  // balance -2 and ages 5, 4, 3 and 0. The age 5 reaches FORCE_LEVEL + 4 but
+  // owed - 4 is below -4, so no REFab is shown until the balance is 0, where
+  // the REFab is forced. Every bank stays pending, so nothing is pulled in.
+  task automatic t_age_floor_hold();
+    int   slot_of[SETS] = '{0, 1, 2, 5};
+    int   limit;
+    int   l;
+    int   zero_at;
+    int   shown;
+    int   mark;
+    cfg_t c;
+    cfg = fast_cfg(1'b1);
+    cfg.postpone_max = 4;
+    cfg.pullin_max = 3;
+    cfg.force_level = 7;
+    crn_tb.watchdog_limit = 60_000;
+    crn_tb.u_tests.rate_2x <= 4'b0001;
+    begin_idle(cfg, 4'b0001, READY_HIGH);
+
+    // Pull-in limit, then every bank pending until the boundary at -3
+    limit = now() + 8 * slot_cycles(cfg, 1'b1);
+    while (!((crn_tb.u_model.owed[0] == -12) && (crn_tb.u_model.round_done[0] == 4'b0) &&
+             (crn_tb.u_model.max_age_of(0) == 0) && !crn_tb.req_valid)) begin
+      if (now() > limit) crn_tb.fail("rank 0 never pulled in to -12");
+      @(negedge crn_tb.clk);
+    end
+    pend_rank(0, 1'b1);
+    limit = now() + 30 * slot_cycles(cfg, 1'b1);
+    while (!((crn_tb.u_model.owed[0] == -3) && (crn_tb.u_model.round_done[0] == 4'b0) &&
+             (crn_tb.u_model.max_age_of(0) == 0) && !crn_tb.req_valid &&
+             (crn_tb.u_model.last_hs[0] < now() - 3))) begin
+      if (now() > limit) crn_tb.fail("case not met: no round boundary at -3 with every age 0");
+      @(negedge crn_tb.clk);
+    end
+    $display("round boundary at balance -3 with every age 0 in cycle %0d", now());
+
+    // The staggered round, with the commit requested inside it
+    c = cfg;
+    c.pullin_max = 1;
+    c.force_level = 1;
+    c.ref_per_bank = 0;
+    for (int k = 0; k < SETS; k++) begin
+      repeat (slot_of[k] - ((k == 0) ? 0 : slot_of[k-1])) wait_slot(0, 2 * slot_cycles(cfg, 1'b1));
+      release_set(0, k, 200);
+      $display("REFsb of set %0d handshaken in cycle %0d at balance %0d", k, now(),
+               crn_tb.u_model.owed[0]);
+      if (k == 0) begin
+        wr(A_CREDIT, cfg_word(c, A_CREDIT));
+        wr(A_MODE, cfg_word(c, A_MODE));
+      end
+      if (k == 2) begin
+        wr(A_CTRL, 32'h1);
+        @(negedge crn_tb.clk);
+        if (!crn_tb.u_model.pend[0]) crn_tb.fail("commit not pending inside the round");
+      end
+    end
+    limit = now() + 20;
+    while (crn_tb.u_model.pend[0]) begin
+      if (now() > limit) crn_tb.fail("commit not loaded at the round boundary");
+      @(negedge crn_tb.clk);
+    end
+    l = crn_tb.u_model.commit_load[0];
+    $display("commit loaded in cycle %0d: balance %0d, ages %0d %0d %0d %0d", l,
+             crn_tb.u_model.owed[0], crn_tb.u_model.age[0][0], crn_tb.u_model.age[0][1],
+             crn_tb.u_model.age[0][2], crn_tb.u_model.age[0][3]);
+    if (!((crn_tb.u_model.owed[0] - SETS < -4 * c.pullin_max) &&
+          (crn_tb.u_model.max_age_of(0) >= c.force_level + 4))) begin
+      crn_tb.fail($sformatf("case not met: balance %0d and largest age %0d after the load",
+                            crn_tb.u_model.owed[0], crn_tb.u_model.max_age_of(0)));
+    end
+
+    // Nothing below the floor, then the forced REFab from balance 0
+    zero_at = -1;
+    shown = -1;
+    limit = now() + 4 * slot_cycles(cfg, 1'b1);
+    while (shown < 0) begin
+      if ((zero_at < 0) && (crn_tb.u_model.owed[0] - SETS >= -4 * c.pullin_max)) zero_at = now();
+      if (crn_tb.req_valid && (int'(crn_tb.req_rank) == 0)) begin
+        if (zero_at < 0) begin
+          crn_tb.fail($sformatf(
+                      "%s of rank 0 shown at balance %0d with ages %0d %0d %0d %0d, owed - 4 below -4 * PULLIN_MAX",
+                      cmd_name(int'(crn_tb.req_cmd)), crn_tb.u_model.owed[0],
+                      crn_tb.u_model.age[0][0], crn_tb.u_model.age[0][1],
+                      crn_tb.u_model.age[0][2], crn_tb.u_model.age[0][3]));
+        end
+        shown = now();
+        if (!((int'(crn_tb.req_cmd) == C_REFAB) && crn_tb.req_urgent)) begin
+          crn_tb.fail($sformatf("%s urgent %0d shown at balance %0d, expected a forced REFab",
+                                cmd_name(int'(crn_tb.req_cmd)), crn_tb.req_urgent,
+                                crn_tb.u_model.owed[0]));
+        end
+      end
+      if ((zero_at >= 0) && (shown < 0) && (now() > zero_at + 8)) begin
+        crn_tb.fail($sformatf("no forced REFab within 8 cycles of balance %0d in cycle %0d",
+                              crn_tb.u_model.owed[0], zero_at));
+      end
+      if (now() > limit) crn_tb.fail("balance never reached 0");
+      if (shown < 0) @(negedge crn_tb.clk);
+    end
+    mark = crn_tb.u_model.earned[0];
+    $display("balance 0 in cycle %0d with largest age %0d, forced REFab shown in cycle %0d",
+             zero_at, crn_tb.u_model.max_age_of(0), shown);
+    cyc(4);
+    if (crn_tb.u_model.owed[0] != -4 + crn_tb.u_model.earned[0] - mark) begin
+      crn_tb.fail($sformatf("balance %0d after the forced REFab, expected %0d", crn_tb.u_model.owed[0],
+                            -4 + crn_tb.u_model.earned[0] - mark));
+    end
+    cyc(3 * slot_cycles(cfg, 1'b1));
+    crn_tb.u_tests.check_credit(0);
+    crn_tb.u_tests.finish(6'h0, 4'b0001);
+  endtask
+
+  // Rank 0 all-bank with the reset set, nothing pending and req_ready high
+  // pulls in to -16 with every age 0. A commit to POSTPONE_MAX 2, PULLIN_MAX
+  // 1 and FORCE_LEVEL 1 loads at once. A REFab within the new floor would
+  // need balance 0 and an age of 16, past the gap limit of 12, so the rank
+  // waits for an age of 4 * POSTPONE_MAX = 8, and that REFab is forced and
+  // takes the balance below -4. Each REFab shown with owed - 4 below the
+  // floor must have such an age, and no age may pass 12 (the model's gap
+  // check).
+  task automatic t_age_floor_gap();
+    int   limit;
+    int   l;
+    int   gap_refs;
+    int   first_gap;
+    int   aged_at;
+    bit   seen_q;
+    cfg_t c;
+    cfg = cfg_reset();
+    crn_tb.watchdog_limit = 60_000;
+    begin_idle(cfg, 4'b0001, READY_HIGH);
+    limit = now() + 8 * slot_cycles(cfg, 1'b0);
+    while (!((crn_tb.u_model.owed[0] == -16) && (crn_tb.u_model.max_age_of(0) == 0) &&
+             !crn_tb.req_valid && (crn_tb.u_model.last_hs[0] < now() - 3))) begin
+      if (now() > limit) crn_tb.fail("rank 0 never pulled in to -16");
+      @(negedge crn_tb.clk);
+    end
+    c = cfg;
+    c.postpone_max = 2;
+    c.pullin_max = 1;
+    c.force_level = 1;
+    wr(A_CREDIT, cfg_word(c, A_CREDIT));
+    wr(A_CTRL, 32'h1);
+    @(negedge crn_tb.clk);
+    l = crn_tb.u_model.commit_load[0];
+    if (crn_tb.u_model.pend[0] || (l < now() - 4)) crn_tb.fail("commit did not load at once");
+    $display("commit loaded in cycle %0d at balance %0d, largest age %0d", l, crn_tb.u_model.owed[0],
+             crn_tb.u_model.max_age_of(0));
+
+    // Every request of rank 0 over the next 26 slots
+    gap_refs = 0;
+    first_gap = -1;
+    aged_at = -1;
+    seen_q = 1'b0;
+    limit = now() + 26 * slot_cycles(cfg, 1'b0);
+    while (now() < limit) begin
+      if (crn_tb.req_valid && (int'(crn_tb.req_rank) == 0) && !seen_q) begin
+        if (crn_tb.u_model.owed[0] - SETS < -4 * c.pullin_max) begin
+          if (crn_tb.u_model.max_age_of(0) < 4 * c.postpone_max) begin
+            crn_tb.fail($sformatf(
+                        "%s of rank 0 shown at balance %0d with largest age %0d, owed - 4 below -4 * PULLIN_MAX and no age at 4 * POSTPONE_MAX",
+                        cmd_name(int'(crn_tb.req_cmd)), crn_tb.u_model.owed[0],
+                        crn_tb.u_model.max_age_of(0)));
+          end
+          if (!((int'(crn_tb.req_cmd) == C_REFAB) && crn_tb.req_urgent)) begin
+            crn_tb.fail($sformatf("%s urgent %0d shown below the floor, expected a forced REFab",
+                                  cmd_name(int'(crn_tb.req_cmd)), crn_tb.req_urgent));
+          end
+          if (first_gap < 0) first_gap = now();
+          gap_refs++;
+          $display("forced REFab shown in cycle %0d at balance %0d, largest age %0d", now(),
+                   crn_tb.u_model.owed[0], crn_tb.u_model.max_age_of(0));
+        end
+      end
+
+      // An overdue rank's REFab is handshaken within 8 cycles
+      if (crn_tb.u_model.max_age_of(0) >= 4 * c.postpone_max) begin
+        if (aged_at < 0) aged_at = now();
+        if ((now() > aged_at + 8) && (crn_tb.u_model.last_hs[0] < aged_at)) begin
+          crn_tb.fail($sformatf("no REFab of rank 0 within 8 cycles of age %0d in cycle %0d",
+                                4 * c.postpone_max, aged_at));
+        end
+      end else aged_at = -1;
+      seen_q = crn_tb.req_valid && (int'(crn_tb.req_rank) == 0) && !crn_tb.req_ready;
+      @(negedge crn_tb.clk);
+    end
+    if (gap_refs == 0) crn_tb.fail("case not met: no REFab forced by age below the floor");
+    if (crn_tb.u_model.owed[0] < -4 * c.pullin_max) begin
+      crn_tb.fail($sformatf("balance %0d still below the floor", crn_tb.u_model.owed[0]));
+    end
+    $display("%0d REFab forced by age below the floor, the first in cycle %0d, balance now %0d",
+             gap_refs, first_gap, crn_tb.u_model.owed[0]);
+    crn_tb.u_tests.check_credit(0);
+    crn_tb.u_tests.finish(6'h0, 4'b0001);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // credit_trefi_drop, credit_trefi_drop_pb
+  // ---------------------------------------------------------------------------
+  // Four ranks at 2x with every bank pending and every window at 2, under a
+  // scheduler that withholds every non-urgent request and takes each urgent
+  // one in its 48th cycle. TREFI is at its largest value (0xFFFFFF), so each
+  // rank sits at balance 11 with its accumulator near TREFI just before its
+  // next slot. There a commit lowers TREFI to the least value that the rule
+  // of section 8.3 accepts (0x030400 all-bank, 0x0C1000 per-bank), and every
+  // rank earns one slot per cycle until its accumulator is below the new
+  // TREFI (section 6.1): 85 slots all-bank, 21 per-bank. The balance and ages
+  // pass their limits, LATE_REFRESH is raised, and the forced refreshes bring
+  // every rank back. The model keeps ages and balance unbounded, as the
+  // specification does. Per-bank, the commit waits for the round boundary,
+  // which the test places just before the slot by letting the scheduler take
+  // the due REFsb of each rank's last open set, and every forced REFsb must
+  // take an open set of the largest age (section 6.4).
+  int drop_load     [RANKS];
+  int drop_catch_up [RANKS];
+  int drop_choices;
+  bit drop_watch;
+
+  task automatic watch_set_choice();
+    int   set;
+    int   oldest;
+    bit   shown_q;
+    bit   urgent_q;
+    shown_q  = 1'b0;
+    urgent_q = 1'b0;
+    while (drop_watch) begin
+      @(negedge crn_tb.clk);
+      if (crn_tb.req_valid && crn_tb.req_urgent && (int'(crn_tb.req_cmd) == C_REFSB) &&
+          !(shown_q && urgent_q) && !crn_tb.u_model.start_pend[crn_tb.req_rank] &&
+          (crn_tb.u_model.state[crn_tb.req_rank] == S_ACTIVE)) begin
+        set = 0;
+        for (int k = 0; k < SETS; k++) if (crn_tb.req_banks[k]) set = k;
+        oldest = -1;
+        for (int k = 0; k < SETS; k++) begin
+          if (!crn_tb.u_model.round_done[crn_tb.req_rank][k] &&
+              (crn_tb.u_model.age[crn_tb.req_rank][k] > oldest))
+            oldest = crn_tb.u_model.age[crn_tb.req_rank][k];
+        end
+        drop_choices++;
+        if (crn_tb.u_model.age[crn_tb.req_rank][set] != oldest) begin
+          crn_tb.fail($sformatf(
+                      "forced REFsb of rank %0d takes set %0d of age %0d, the largest open age is %0d (ages %0d %0d %0d %0d, round %b)",
+                      crn_tb.req_rank, set, crn_tb.u_model.age[crn_tb.req_rank][set], oldest,
+                      crn_tb.u_model.age[crn_tb.req_rank][0], crn_tb.u_model.age[crn_tb.req_rank][1],
+                      crn_tb.u_model.age[crn_tb.req_rank][2], crn_tb.u_model.age[crn_tb.req_rank][3],
+                      crn_tb.u_model.round_done[crn_tb.req_rank]));
+        end
+      end
+      shown_q  = crn_tb.req_valid && !crn_tb.req_ready;
+      urgent_q = crn_tb.req_urgent;
+    end
+  endtask
+
+  // Load cycle and catch-up slots of each rank, read from the model
+  task automatic watch_catch_up(input int timeout);
+    int   mark [RANKS];
+    bit   waiting [RANKS];
+    int   left;
+    int   limit;
+    for (int r = 0; r < RANKS; r++) begin
+      drop_load[r]     = -1;
+      drop_catch_up[r] = -1;
+      waiting[r]       = 1'b1;
+    end
+    left  = RANKS;
+    limit = now() + timeout;
+    while (left > 0) begin
+      @(negedge crn_tb.clk);
+      for (int r = 0; r < RANKS; r++) begin
+        if (waiting[r] && (drop_load[r] < 0) && !crn_tb.u_model.pend[r] &&
+            (crn_tb.u_model.commit_load[r] >= now() - 1)) begin
+          drop_load[r] = crn_tb.u_model.commit_load[r];
+          mark[r]      = crn_tb.u_model.earned[r];
+        end
+        if (waiting[r] && (drop_load[r] >= 0) &&
+            (crn_tb.u_model.acc[r] < crn_tb.u_model.active[r].trefi)) begin
+          drop_catch_up[r] = crn_tb.u_model.earned[r] - mark[r];
+          waiting[r]       = 1'b0;
+          left--;
+        end
+      end
+      if (now() > limit) crn_tb.fail("a rank did not load the commit or catch up");
+    end
+  endtask
+
+  task automatic t_trefi_drop(input bit per_bank);
+    cfg_t c;
+    int   limit;
+    int   least;
+    int   back;
+    bit   all_met;
+    int   top_owed;
+    int   top_age;
+    cfg = cfg_reset();
+    cfg.ref_per_bank = int'(per_bank);
+    cfg.trfc_ab = 2;
+    cfg.trfc_sb = 2;
+    cfg.trfm_ab = 2;
+    cfg.trfm_sb = 2;
+    cfg.tvrr = 2;
+    cfg.ref_dec = 1023;
+    cfg.trefi = 'hFFFFFF;
+    least = 512 * (cfg_longest_hold(cfg) + 384);
+    if (per_bank && (512 * (4 * cfg.trfc_sb + 1536) > least)) least = 512 * (4 * cfg.trfc_sb + 1536);
+    c = cfg;
+    c.trefi = least - 1;
+    if (cfg_legal(c, 1'b0)) crn_tb.fail($sformatf("TREFI 0x%06h, below the rule's least value, is legal", c.trefi));
+    c.trefi = least;
+    crn_tb.watchdog_limit = 140_000;
+    crn_tb.u_tests.rate_2x <= 4'hF;
+    for (int r = 0; r < RANKS; r++) pend_rank(r, 1'b1);
+    begin_idle(cfg, 4'hF, READY_WITHHOLD);
+    wr(A_TREFI, cfg_word(c, A_TREFI));
+
+    // Balance 11 and the accumulator within 20 to 60 cycles of TREFI, in
+    // per-bank mode also three sets done
+    limit = now() + 8 * slot_cycles(cfg, 1'b1);
+    forever begin
+      @(negedge crn_tb.clk);
+      all_met = 1'b1;
+      for (int r = 0; r < RANKS; r++) begin
+        if ((crn_tb.u_model.owed[r] != 11) ||
+            (crn_tb.u_model.acc[r] < cfg.trefi - 60 * 8 * FRAC_ONE) ||
+            (crn_tb.u_model.acc[r] >= cfg.trefi - 20 * 8 * FRAC_ONE) ||
+            (per_bank && ($countones(crn_tb.u_model.round_done[r]) != 3)))
+          all_met = 1'b0;
+      end
+      if (all_met) break;
+      if (now() > limit) crn_tb.fail("case not met: no cycle with every rank at 11 near its slot");
+    end
+    $display("commit of TREFI 0x%06h in cycle %0d, accumulators 0x%06h 0x%06h 0x%06h 0x%06h",
+             c.trefi, now(), crn_tb.u_model.acc[0], crn_tb.u_model.acc[1], crn_tb.u_model.acc[2],
+             crn_tb.u_model.acc[3]);
+    crn_tb.u_model.limit_check = 1'b0;
+    drop_choices = 0;
+    drop_watch = per_bank;
+    if (per_bank) begin
+      fork
+        watch_set_choice();
+      join_none
+    end
+    fork
+      watch_catch_up(400);
+      begin
+        wr(A_CTRL, 32'h1);
+        if (per_bank) begin
+          @(negedge crn_tb.clk);
+          for (int r = 0; r < RANKS; r++) begin
+            if (!crn_tb.u_model.pend[r]) crn_tb.fail($sformatf("rank %0d loaded inside its round", r));
+          end
+          crn_tb.u_sched.set_ready(READY_HIGH);
+          limit = now() + 60;
+          while (crn_tb.u_model.pend[0] || crn_tb.u_model.pend[1] || crn_tb.u_model.pend[2] ||
+                 crn_tb.u_model.pend[3]) begin
+            if (now() > limit) crn_tb.fail("a rank did not reach its round boundary");
+            @(negedge crn_tb.clk);
+          end
+          crn_tb.u_sched.set_ready(READY_WITHHOLD);
+        end
+      end
+    join
+    for (int r = 0; r < RANKS; r++) begin
+      $display("rank %0d: loaded in cycle %0d, %0d slots earned one per cycle", r, drop_load[r],
+               drop_catch_up[r]);
+    end
+
+    // Back within the limits and no longer forced
+    limit = now() + 40_000;
+    forever begin
+      @(negedge crn_tb.clk);
+      all_met = 1'b1;
+      for (int r = 0; r < RANKS; r++) begin
+        if (crn_tb.u_model.forced_now(r) || (crn_tb.u_model.owed[r] > 4 * cfg.postpone_max) ||
+            (crn_tb.u_model.max_age_of(r) > 4 * (cfg.postpone_max + 1)))
+          all_met = 1'b0;
+      end
+      if (all_met) break;
+      if (now() > limit) crn_tb.fail("ranks not back within their limits");
+    end
+    back = now();
+    crn_tb.u_model.limit_check = 1'b1;
+    top_owed = -100;
+    top_age = 0;
+    for (int r = 0; r < RANKS; r++) begin
+      $display("rank %0d: largest balance %0d, largest age %0d", r, crn_tb.u_model.max_owed[r],
+               crn_tb.u_model.max_age[r]);
+      if (crn_tb.u_model.max_owed[r] > top_owed) top_owed = crn_tb.u_model.max_owed[r];
+      if (crn_tb.u_model.max_age[r] > top_age) top_age = crn_tb.u_model.max_age[r];
+    end
+    $display("every rank unforced and within its limits from cycle %0d; largest balance %0d, largest age %0d; %0d forced REFsb set choices checked",
+             back, top_owed, top_age, drop_choices);
+    if (!per_bank && (top_age <= 63)) crn_tb.fail("case not met: no age passed 63");
+    cyc(3000);
+    drop_watch = 1'b0;
+    crn_tb.u_sched.set_ready(READY_COOP);
+    cyc(3000);
+    crn_tb.u_tests.finish(6'h10, 4'hF);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // credit_trefi_drop_mode
+  // ---------------------------------------------------------------------------
+  // Four per-bank ranks at 2x with every window at 2 and TREFI 0xFFFFFF pull
+  // in to -16. With every bank pending, sets 1, 0, 3 and 2 are then pulled
+  // in one at a time, each just before a slot, by clearing that set's
+  // pending banks, so the round ends just before a slot with ages 2, 3, 0
+  // and 1. There a commit to all-bank mode at TREFI 0x030400 loads and the
+  // rank earns one slot per cycle (85 slots). After 68 of them, and before
+  // the ranks' first REFab, a commit returns them to per-bank mode at TREFI
+  // 0x0C1000. A rank loaded there has four ages above 63, past six bits,
+  // that still differ, and each forced REFsb must take the open set of the
+  // largest age (section 6.4). The scheduler takes every request at once
+  // until the first load and then only urgent requests, each in its 48th
+  // cycle.
+  task automatic t_trefi_drop_mode();
+    int   order[SETS] = '{1, 0, 3, 2};
+    cfg_t c;
+    int   limit;
+    int   l;
+    int   kept;
+    int   oldest;
+    int   youngest;
+    bit   all_met;
+    cfg = cfg_reset();
+    cfg.ref_per_bank = 1;
+    cfg.trfc_ab = 2;
+    cfg.trfc_sb = 2;
+    cfg.trfm_ab = 2;
+    cfg.trfm_sb = 2;
+    cfg.tvrr = 2;
+    cfg.ref_dec = 1023;
+    cfg.trefi = 'hFFFFFF;
+    crn_tb.watchdog_limit = 180_000;
+    crn_tb.u_tests.rate_2x <= 4'hF;
+    begin_idle(cfg, 4'hF, READY_HIGH);
+    limit = now() + 2000;
+    forever begin
+      @(negedge crn_tb.clk);
+      all_met = !crn_tb.req_valid;
+      for (int r = 0; r < RANKS; r++) begin
+        if ((crn_tb.u_model.owed[r] != -16) || (crn_tb.u_model.round_done[r] != 4'b0)) all_met = 1'b0;
+      end
+      if (all_met) break;
+      if (now() > limit) crn_tb.fail("ranks never pulled in to -16");
+    end
+    for (int r = 0; r < RANKS; r++) pend_rank(r, 1'b1);
+    c = cfg;
+    c.ref_per_bank = 0;
+    wr(A_MODE, cfg_word(c, A_MODE));
+    c.trefi = 512 * (cfg_longest_hold(c) + 384);
+    wr(A_TREFI, cfg_word(c, A_TREFI));
+
+    // One set per slot from balance -12, each 20 to 60 cycles before a slot
+    for (int k = 0; k < SETS; k++) begin
+      limit = now() + 6 * slot_cycles(cfg, 1'b1);
+      forever begin
+        @(negedge crn_tb.clk);
+        all_met = 1'b1;
+        for (int r = 0; r < RANKS; r++) begin
+          if ((crn_tb.u_model.owed[r] != -12) ||
+              (crn_tb.u_model.acc[r] < cfg.trefi - 60 * 8 * FRAC_ONE) ||
+              (crn_tb.u_model.acc[r] >= cfg.trefi - 20 * 8 * FRAC_ONE))
+            all_met = 1'b0;
+        end
+        if (all_met) break;
+        if (now() > limit) crn_tb.fail($sformatf("case not met: no cycle for set %0d", order[k]));
+      end
+      for (int r = 0; r < RANKS; r++) crn_tb.u_sched.pend_extra[r*BANKS+:BANKS] = ~set_mask(order[k]);
+      if (k == SETS - 1) begin
+        crn_tb.u_model.limit_check = 1'b0;
+        fork
+          watch_catch_up(400);
+        join_none
+        wr(A_CTRL, 32'h1);
+      end
+      limit = now() + 40;
+      forever begin
+        @(negedge crn_tb.clk);
+        all_met = 1'b1;
+        for (int r = 0; r < RANKS; r++) begin
+          if (!crn_tb.u_model.round_done[r][order[k]] && (k < SETS - 1)) all_met = 1'b0;
+          if (crn_tb.u_model.active[r].ref_per_bank != 0 && (k == SETS - 1)) all_met = 1'b0;
+        end
+        if (all_met) break;
+        if (now() > limit) crn_tb.fail($sformatf("set %0d not pulled in on every rank", order[k]));
+      end
+      for (int r = 0; r < RANKS; r++) pend_rank(r, 1'b1);
+    end
+    crn_tb.u_sched.set_ready(READY_WITHHOLD);
+    l = now();
+    for (int r = 0; r < RANKS; r++) begin
+      $display("rank %0d all-bank at TREFI 0x%06h from cycle %0d, balance %0d, ages %0d %0d %0d %0d",
+               r, c.trefi, crn_tb.u_model.commit_load[r], crn_tb.u_model.owed[r],
+               crn_tb.u_model.age[r][0], crn_tb.u_model.age[r][1], crn_tb.u_model.age[r][2],
+               crn_tb.u_model.age[r][3]);
+      if (crn_tb.u_model.commit_load[r] < l) l = crn_tb.u_model.commit_load[r];
+    end
+
+    // Back to per-bank mode after 68 catch-up slots
+    c.trefi = 512 * (4 * c.trfc_sb + 1536);
+    wr(A_TREFI, cfg_word(c, A_TREFI));
+    c.ref_per_bank = 1;
+    wr(A_MODE, cfg_word(c, A_MODE));
+    drop_choices = 0;
+    drop_watch = 1'b1;
+    fork
+      watch_set_choice();
+    join_none
+    to_cycle(l + 66);
+    wr(A_CTRL, 32'h1);
+    kept = 0;
+    limit = now() + 400;
+    for (int r = 0; r < RANKS; r++) begin
+      while (crn_tb.u_model.active[r].ref_per_bank == 0) begin
+        if (now() > limit) crn_tb.fail($sformatf("rank %0d did not return to per-bank mode", r));
+        @(negedge crn_tb.clk);
+      end
+      oldest = 0;
+      youngest = 1000;
+      for (int k = 0; k < SETS; k++) begin
+        if (crn_tb.u_model.age[r][k] > oldest) oldest = crn_tb.u_model.age[r][k];
+        if (crn_tb.u_model.age[r][k] < youngest) youngest = crn_tb.u_model.age[r][k];
+      end
+      if ((youngest > 63) && (oldest > youngest)) kept++;
+      $display("rank %0d per-bank from cycle %0d, balance %0d, ages %0d %0d %0d %0d", r,
+               crn_tb.u_model.commit_load[r], crn_tb.u_model.owed[r], crn_tb.u_model.age[r][0],
+               crn_tb.u_model.age[r][1], crn_tb.u_model.age[r][2], crn_tb.u_model.age[r][3]);
+    end
+    if (kept == 0) crn_tb.fail("case not met: no rank in per-bank mode with differing ages above 63");
+
+    // Back within the limits and no longer forced
+    limit = now() + 60_000;
+    forever begin
+      @(negedge crn_tb.clk);
+      all_met = 1'b1;
+      for (int r = 0; r < RANKS; r++) begin
+        if (crn_tb.u_model.forced_now(r) || (crn_tb.u_model.owed[r] > 4 * cfg.postpone_max) ||
+            (crn_tb.u_model.max_age_of(r) > 4 * (cfg.postpone_max + 1)))
+          all_met = 1'b0;
+      end
+      if (all_met) break;
+      if (now() > limit) crn_tb.fail("ranks not back within their limits");
+    end
+    crn_tb.u_model.limit_check = 1'b1;
+    $display("every rank unforced and within its limits from cycle %0d; %0d forced REFsb set choices checked",
+             now(), drop_choices);
+    cyc(3000);
+    drop_watch = 1'b0;
+    crn_tb.u_sched.set_ready(READY_COOP);
+    cyc(3000);
+    crn_tb.u_tests.finish(6'h10, 4'hF);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
   function automatic bit has_test(input string name);
@@ -625,7 +1224,9 @@ module crn_tb_tests_rep
         (name == "rep_commit_pullin_class") || (name == "rep_pullin_zero") ||
         (name == "rep_credit_rule") || (name == "rep_req_reset_gate") ||
         (name == "rep_commit_trefi_low") || (name == "rep_commit_mode_forced") ||
-        (name == "rep_commit_pullin_low");
+        (name == "rep_commit_pullin_low") || (name == "rep_age_floor_hold") ||
+        (name == "rep_age_floor_gap") || (name == "credit_trefi_drop") ||
+        (name == "credit_trefi_drop_pb") || (name == "credit_trefi_drop_mode");
   endfunction
 
   task automatic run_test(input string name);
@@ -641,6 +1242,11 @@ module crn_tb_tests_rep
       "rep_commit_trefi_low":    t_commit_trefi_low();
       "rep_commit_mode_forced":  t_commit_mode_forced();
       "rep_commit_pullin_low":   t_commit_pullin_low();
+      "rep_age_floor_hold":      t_age_floor_hold();
+      "rep_age_floor_gap":       t_age_floor_gap();
+      "credit_trefi_drop":       t_trefi_drop(1'b0);
+      "credit_trefi_drop_pb":    t_trefi_drop(1'b1);
+      "credit_trefi_drop_mode":  t_trefi_drop_mode();
       default:                   crn_tb.fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -736,7 +736,14 @@ module crn_tb_tests_trk
     int kinds[7] = '{P_MIX, P_DOUBLE, P_TIES, P_MIN, P_FLOOD, P_EDGE, P_SINGLE};
     int fb;
     if (!hot_auto || hot_started) return;
-    if (c.trk_en == 0) crn_tb.fail("hot-row traffic needs TRK_EN in the test's configuration");
+
+    // Return at once after the failure, because the process runs on until it
+    // next waits and the bank draw below never ends on an unseeded generator
+    if (c.trk_en == 0) begin
+      crn_tb.fail("hot-row traffic needs TRK_EN in the test's configuration");
+      return;
+    end
+
     hot_started = 1'b1;
     dev_clear(c);
     clear_patterns();
