@@ -9,5 +9,6 @@ dv/tb/crn_tb_tests_trk.sv
 dv/tb/crn_tb_tests_cov.sv
 dv/tb/crn_tb_tests_ref.sv
 dv/tb/crn_tb_tests_rep.sv
+dv/tb/crn_tb_tests_keep.sv
 dv/tb/crn_tb.sv
 dv/gate/crn_rfm_engine.sv
