@@ -20,7 +20,11 @@ port, ``req_ready`` and the ACT lanes). The clock has a setup uncertainty of
 flow does not derate, and a hold uncertainty of 20 ps, for the variation of
 the skew. Every input is driven by a BUFx2 and every output drives 2 fF, a
 BUFx2 input with about 10 um of wire. Timing is repaired and reported at two
-corners, WC (SS libraries) and BC (FF libraries). The register-file macros
+corners, WC (SS libraries) and BC (FF libraries). In the base run the clock
+tree may spend up to 10 % of the period on useful skew (``PNR_USEFUL_SKEW``
+in ``tools/flow.mk``): the registers that drive ``blocked`` get a clock about
+60 ps earlier than the latest registers, which their input paths, with more
+than 250 ps of slack, can give, and hold is repaired again after the tree. The register-file macros
 of the tracker enter through ADDITIONAL_LEFS and ADDITIONAL_LIBS with a
 placement halo of 2 um.
 
@@ -114,19 +118,16 @@ estimate is synthesis's estimate of the layout after repair.
 =======  =======  =========  ==============  ==========  ===================================================
 Build    Cells    Registers  Ideal clock     Estimate    Worst path, ideal clock
 =======  =======  =========  ==============  ==========  ===================================================
-base     38,516   5,568      -3.1 ps         -44.2 ps    refresh event register of the accounting unit
+base     38,814   5,591      -29.0 ps        -37.2 ps    refresh event register of the accounting unit
                                                          through two adder chains to a blocked register of
                                                          the bank guard
-tracker  118,117  18,933     -85.4 ps        -68.6 ps    read data of a register-file macro through the
-                                                         first levels of the maximum-count tree to the
-                                                         stage-2 register of a table pipeline
+tracker  118,508  18,949     -7.1 ps         -63.9 ps    stage-1 register of a table pipeline through its
+                                                         maximum-count tree to the stage-2 register
 =======  =======  =========  ==============  ==========  ===================================================
 
 Both builds miss the clock, before repair and in the estimate after repair.
-A second run of both builds on the same RTL wrote the same netlists and
-reports, so the figures do not vary between runs of one revision. The
-ideal-clock figure leaves large fan-out nets unbuffered, and it moves by tens
-of picoseconds between runs of slightly different RTL.
+The ideal-clock figure leaves large fan-out nets unbuffered, and it moves by
+tens of picoseconds between runs of slightly different RTL.
 
 The worst path of the base build before repair is real logic depth. The
 refresh event register drives a net of fan-out 64, about 210 ps before
@@ -134,24 +135,25 @@ buffering, ahead of two ripple-carry chains of eight stages each in series.
 The worst paths of the estimate end at output ports whose budgets are those
 of section 2.1 of the interface specification. In the base build the output
 register of the arbiter reaches ``req_valid`` through the gate with
-``rst_n`` (an inverter and an AND2) and misses the request port's budget of
-20 % by 44.2 ps, and a blocked register reaches ``blocked`` through an
-inverter and misses its budget of 16.5 % by 36.3 ps. The same ports meet
-their budgets after layout (section 3), where the worst setup path of the
-base run ends at ``blocked`` with +6.1 ps. The worst path between registers
-in the estimate has +14.9 ps, from the issue event bank mask of the arbiter
-through two adder chains to a blocked register of the bank guard.
+``rst_n`` (one NOR2) and misses the request port's budget of 20 % by
+37.2 ps, and a blocked register reaches ``blocked`` through an inverter and
+misses its budget of 16.5 % by 36.0 ps. The same ports meet their budgets
+after layout (section 3), where the worst setup path of the base run ends at
+``blocked`` with +12.6 ps. The worst path between registers in the estimate
+has +20.9 ps, from the command of the arbiter's output register to a window
+register of the bank guard.
 
 The worst path of the tracker build's estimate is the same ``req_valid``
-path, with -68.6 ps, followed by ``req_cmd`` and ``req_banks`` (-50.8 ps and
--48.6 ps). Its worst path between registers has +5.3 ps, from the issue event
-bank mask of the arbiter to a management-threshold flag of the accounting
-unit. The worst path before repair lies in a table pipeline, from the read
-data of its register-file macros into its stage-2 register, and the 20 worst
-endpoints before repair are all of this kind. The table pipeline synthesized
-alone (run trk_pipe of ``make pnr``) has +59.3 ps before repair, on a path
-that starts at a stage-1 register, not at the macros. The cause of the
-difference has not been looked into.
+path, with -63.9 ps, followed by ``req_cmd`` and ``req_banks`` (-57.6 ps and
+-53.0 ps) and ``blocked`` (-48.2 ps). Its worst path between registers misses
+by 0.6 ps, from the issue event bank mask of the arbiter to a
+management-threshold flag of the accounting unit. The worst path before
+repair lies in a table pipeline, from a stage-1 register through the
+maximum-count tree into the stage-2 register; the next worst endpoints are
+threshold flags of the accounting unit behind the refresh event register
+(-5.6 ps). The table pipeline synthesized alone (run trk_pipe of ``make
+pnr``) has +59.3 ps before repair. The cause of the difference has not been
+looked into.
 
 The VRR generator takes the issued VRR's bank mask one-hot from the issue
 event, gated by rank and command, so the bank encode and decode are off the
@@ -174,12 +176,12 @@ worst over all paths, ports included.
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 Run         Cells   Area (um2)  WC setup     WC hold     BC setup     BC hold     Unrouted  Router DRC
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
-base        42,915  5,521.4     +6.1 ps      +43.8 ps    +117.2 ps    +8.5 ps     0         0
+base        44,139  5,628.8     +12.6 ps     +58.3 ps     +109.5 ps    +15.5 ps    0         0
 trk_pipe    13,637  3,011.8     +64.9 ps     +41.6 ps    +450.1 ps    +7.3 ps     0         0
 vrr_gen     6,461   816.7       +116.9 ps    +63.9 ps    +518.2 ps    +19.2 ps    0         0
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 
-Every row was measured on the release revision by one run of ``make pnr``.
+Every row was measured on this revision by one run of ``make pnr``.
 The worst paths of each run are listed below.
 
 ==========  ==========================================  ==============================================
@@ -193,22 +195,25 @@ vrr_gen     ``vrr_banks`` to the candidate row          ``vrr_room`` to ``cand_v
             register
 ==========  ==========================================  ==============================================
 
-The worst setup path between registers in the base run has +167.1 ps, from
-the command of the arbiter's output register to a window register of the bank
-guard.
+The worst setup path between registers in the base run has +276.0 ps at WC,
+from the refresh event register of the accounting unit to a blocked register
+of the bank guard. The clock tree's latency runs from 148.6 to 210.3 ps, with
+61.7 ps of skew planned by the tree. Without the useful skew the same
+netlist missed WC setup at ``blocked`` by 8.4 ps, with the tree's latency
+about 182 ps at every register and 2.4 ps of skew.
 
 Each routed netlist was proved equal to the RTL of its top. The table pipeline
 holds 13 register-file macros, which are compared at their pins. The table
 below gives the wall-clock time of each step in the same run, with the three
-layouts run side by side (``make -j3``, four threads each) on an eight-core
-machine shared with other jobs. The whole target took 117 seconds.
+layouts run one after another at eight threads each on an eight-core
+machine. The whole target took about two and a half minutes.
 
 ==========  ==========  ======  ===========
 Run         Synthesis   Layout  Equivalence
 ==========  ==========  ======  ===========
-base        5 s         90 s    19 s
-trk_pipe    1 s         53 s    7 s
-vrr_gen     1 s         46 s    7 s
+base        5 s         67 s    8 s
+trk_pipe    1 s         33 s    2 s
+vrr_gen     1 s         29 s    1 s
 ==========  ==========  ======  ===========
 
 The netlist checks run on the synthesized netlist of the base build. They are

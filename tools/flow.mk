@@ -108,6 +108,12 @@ PNR_TRACKER_base     := 0
 PNR_TRACKER_trk_pipe := 1
 PNR_TRACKER_vrr_gen  := 1
 
+# The base build's outputs leave from registers with 16.5 % and 20 % of the
+# period (section 2.1 of the interface specification), so its clock tree may
+# bring those registers' clocks forward by up to 10 % of the period where
+# their input paths have slack to give (doc/layout.rst section 3)
+PNR_USEFUL_SKEW_base := 10%
+
 # The command scheduler (crn_sched), far above the size that the flow takes
 # whole, is laid out unit by unit from syn/sched_unit.sdc, each unit behind a
 # layout wrapper of syn/pnr/sched/ that gives its interfaces flat ports. The
@@ -203,7 +209,7 @@ pnr-layout-%: pnr-synth-%
 	  PNR_RUN=$* PNR_TOP=$(PNR_TOP_$*) PNR_MACROS="$(PNR_MACROS_$*)" \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/netlist.v) \
 	  PNR_SDC=$(abspath $(call pnr_sdc,$*)) PNR_UTILIZATION=$(PNR_UTIL_$*) \
-	  PNR_PIN_TRACKS=$(PNR_PIN_TRACKS_$*) \
+	  PNR_PIN_TRACKS=$(PNR_PIN_TRACKS_$*) PNR_USEFUL_SKEW=$(PNR_USEFUL_SKEW_$*) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  || { tail -n 40 $(PNR_DIR)/$*/flow.log; echo "pnr $*: layout flow failed"; exit 1; }; \
 	  echo "pnr $*: layout took $$(( $$(date +%s) - start )) s"

@@ -31,7 +31,7 @@ pnr-sched`` runs all of this, and ``syn/pnr/figures.py`` prints the figures.
 2. Runs
 =======
 
-The whole block is 225,641 cells in ``make synth-sched`` on this revision,
+The whole block is 229,424 cells in ``make synth-sched`` on this revision,
 far above the 40,000 cells that a run takes whole. A queue is above that size alone: at 16
 entries it already takes 38,788 cells, and its age matrix and same-bank pairs
 grow with the square of the depth. The five smaller units are laid out one by
@@ -115,11 +115,13 @@ The 30 % budgets at the unit ports are not justified by a measurement.
 Several unit inputs are driven in the block through logic of another unit
 rather than by a register, for example the candidates of the queues, which
 come from the oldest choice, into the pick, and the picks into the slot
-registers of the issue unit. The worst path of the whole block in ``make
-synth-sched`` runs from the maintenance unit through the held banks, the
-queue's entry eligibility and its oldest row choice into the row-slot
-register, across three units. No unit run times such a path as a whole, so
-the unit results do not show that the block meets 480 MHz.
+registers of the issue unit. The worst path between registers of the whole block
+in the estimate of ``make synth-sched`` runs from the pick's write-mode
+register to the column-slot valid register of the issue unit (+44.6 ps),
+and the worst endpoints before repair are event counters of the register
+unit and the read queue's free index, reached from the read request port
+(-221.0 ps). No unit run times such paths as a whole, so the unit results
+do not show that the block meets 480 MHz.
 
 4. Floorplan
 ============

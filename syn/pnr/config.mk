@@ -6,8 +6,8 @@
 # PNR_NETLIST (the synthesized netlist), PNR_MACROS (register-file macros
 # of the run, empty for none), PNR_SDC (the constraints, the engine's when
 # empty), and for a unit with many ports PNR_UTILIZATION (the core
-# utilization in percent, 45 when empty) and PNR_PIN_TRACKS (the pin pitch
-# in tracks).
+# utilization in percent, 45 when empty), PNR_PIN_TRACKS (the pin pitch
+# in tracks) and PNR_USEFUL_SKEW (below).
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM        = asap7
@@ -58,6 +58,13 @@ export SETUP_SLACK_MARGIN = 5
 # of zero.
 ifneq ($(filter sched_%,$(PNR_RUN)),)
 export POST_CTS_TCL = $(PNR_DIR)hold_repair.tcl
+endif
+
+# A run with PNR_USEFUL_SKEW lets the clock tree spend up to that skew on
+# data paths, in time units or as a share of the period. The first two
+# options are the flow's own.
+ifneq ($(PNR_USEFUL_SKEW),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -useful_skew $(PNR_USEFUL_SKEW)
 endif
 
 # Per-corner slack, unrouted nets and run figures after the final report
