@@ -12,8 +12,8 @@ and, in the tracker build, follows hot rows and issues victim-row refresh (VRR).
 It hands commands to the command scheduler over one valid/ready port and drives
 a per-bank blocked mask back to it. Registers sit on APB4.
 
-The engine's RTL in this revision is release 1.0 with the repairs of section
-7. Section 7 gives its checks and the targets it misses. Beside it stands the
+The engine's RTL in this revision is release 1.0 with repairs. Section 7
+gives its release status, its checks and the targets it misses. Beside it stands the
 first companion block, the DDR5 command scheduler `crn_sched` (section 9),
 usable alone or with the engine.
 
@@ -49,7 +49,8 @@ and `dv/tests/long.txt`.
   fixed-point interval accumulator, 1x and 2x rates switched at any cycle
   without losing credit, a signed balance with postponement and pull-in limits,
   a per-set age that bounds the gap between refreshes after a pull-in, forcing
-  at FORCE_LEVEL and a sticky late-refresh error.
+  at FORCE_LEVEL, forcing by age within the pull-in limit and at any balance
+  once an age reaches 4 * POSTPONE_MAX, and a sticky late-refresh error.
 - All-bank refresh (REFab) and same-bank refresh (REFsb) rounds, each set exactly
   once per round, with set choice by the scheduler's pending mask, forced drain,
   and the per-bank pull-in rule. In per-bank mode a due REFsb is postponed until
@@ -64,7 +65,8 @@ and `dv/tests/long.txt`.
   In the tracker build the VRR eligibility is a register formed a cycle ahead,
   and a bank also requests RFM from three below the lower RAA_MMT.
 - A deadline arbiter with four classes, urgent replacement of a waiting request,
-  class-3 bank reservation and one command per cycle, and a guard that holds
+  class-3 bank reservation, no RFM for a rank that refresh forces, and one
+  command per cycle, and a guard that holds
   every timed window exact to the cycle.
 - Self-refresh entry with settling, abort and exit, rank enable with a
   conservative start, and a reset of the engine alone.
@@ -160,13 +162,13 @@ is at least that figure for the traffic they see. Section 4.9 of
 
 ## 5. Measured results
 
-The figures below were measured on the release revision of section 7. Each row names the make
+The figures below were measured on this revision. Each row names the make
 target and test that produced it. Targets are the requirement figures. In CI
 the test list runs once, inside `make coverage`, and the test figures below
-come from that run of `.ci/run` on a clean clone of the release revision;
-`make test` runs the same list without coverage. The runs of `.ci/run` on this
-revision (section 7) printed the same figures: every test log matched that of
-the release run apart from the simulator's closing lines.
+come from the 6-core run of `.ci/run` on a clean clone of this revision
+(section 7); `make test` runs the same list without coverage. The 64 ms
+figures come from `make test-long` and the synthesis figures from `make
+synth`, each on a clean export of this revision.
 
 | Figure | Target | Measured | Target and test |
 |---|---|---|---|
@@ -188,15 +190,15 @@ the release run apart from the simulator's closing lines.
 | rows over the device threshold, the same at TRK_GAP 255 | none | none (largest count 833 and 797) | `make coverage`, hot_rows_gap_max |
 | VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.0000 % and 0.0007 % mean, 0.046 % worst bank (seeds 1 and 2) | `make coverage`, vrr_overhead |
 | VRR bank-busy time, uniform random traffic, 1.89 ACT per cycle (the scheduler model's highest rate) | under 1 % | 0.0007 % and 0.0014 % mean, 0.046 % worst bank (seeds 1 and 2) | `make coverage`, vrr_overhead_max |
-| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (853 of 853), 100.0 % branches (325 of 325) | `make coverage` |
-| line and branch coverage of the RTL, tracker build | 90 % each | 99.8 % lines (1,143 of 1,145), 99.5 % branches (409 of 411) | `make coverage` |
+| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (860 of 860), 100.0 % branches (329 of 329) | `make coverage` |
+| line and branch coverage of the RTL, tracker build | 90 % each | 99.8 % lines (1,150 of 1,152), 99.5 % branches (413 of 415) | `make coverage` |
 | cover points of `doc/test_plan.rst` | every point hit | 76 of 76 hit, 2 more listed unreachable with their reason | `make coverage` |
 | mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 26 killed, 3 proved equivalent, 1 waived (m30) | `make mutants` |
-| proofs | every task passes | 57 of 57 SymbiYosys tasks, and 15 of 15 simulator runs of their SVA | `make formal` |
-| setup slack at 480 MHz, ASAP7 slow corner, base build, estimate after repair | >= 0 | -44.2 ps (missed), 38,516 cells, 5,568 registers | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, tracker build, estimate after repair | >= 0 | -68.6 ps (missed), 118,117 cells, 18,933 registers | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, base build, ideal clocks before repair | >= 0 | -3.1 ps (missed) | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, tracker build, ideal clocks before repair | >= 0 | -85.4 ps (missed) | `make synth` |
+| proofs | every task passes | 57 of 57 SymbiYosys tasks, and 17 of 17 simulator runs of their SVA | `make formal` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build, estimate after repair | >= 0 | -37.2 ps (missed), 38,814 cells, 5,591 registers | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build, estimate after repair | >= 0 | -63.9 ps (missed), 118,508 cells, 18,949 registers | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build, ideal clocks before repair | >= 0 | -29.0 ps (missed) | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build, ideal clocks before repair | >= 0 | -7.1 ps (missed) | `make synth` |
 
 Synthesis reports two figures: its estimate with layout wires after its
 repair step, and the ideal-clock slack of the netlist before repair. Both
@@ -207,7 +209,7 @@ estimate's worst paths end at `req_valid`, through its gate with `rst_n`,
 and at `blocked`, whose budgets are 20 % and 16.5 % of the period. Before
 repair the base build's worst path runs from the refresh event register
 through two adder chains to the bank guard, and the tracker build's from a
-table pipeline's register-file read into its maximum-count tree
+table pipeline's stage-1 register through its maximum-count tree
 (`doc/layout.rst` section 2). The base build and both tracker units have
 positive setup and hold slack at both corners after layout (section 6).
 
@@ -227,16 +229,19 @@ The figures of the runs are listed below. Slack is the worst over all paths.
 
 | Run | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|
-| base | 42,915 | 5,521.4 | +6.1 ps | +43.8 ps | +117.2 ps | +8.5 ps | 0 | 0 |
+| base | 44,139 | 5,628.8 | +12.6 ps | +58.3 ps | +109.5 ps | +15.5 ps | 0 | 0 |
 | trk_pipe | 13,637 | 3,011.8 | +64.9 ps | +41.6 ps | +450.1 ps | +7.3 ps | 0 | 0 |
 | vrr_gen | 6,461 | 816.7 | +116.9 ps | +63.9 ps | +518.2 ps | +19.2 ps | 0 | 0 |
 
 The pass criteria are every net routed, no router DRC violation and no
 negative setup or hold slack at either corner. Every run meets them, with the
-smallest margins +6.1 ps of WC setup (base, at `blocked`) and +7.3 ps of BC
-hold (trk_pipe). One run of `make pnr` on this revision produced every figure
-above, with the equivalence proofs, in 117 seconds, the three layouts side by
-side at four threads each.
+smallest margins +12.6 ps of WC setup (base, at `blocked`) and +7.3 ps of BC
+hold (trk_pipe). The base run's clock tree spends up to 10 % of the period on
+useful skew, which gives the registers that drive `blocked` an earlier clock
+(`doc/layout.rst` section 1); without it the same netlist misses WC setup at
+`blocked` by 8.4 ps. One run of `make pnr` on a clean export of this revision
+produced every figure above, with the equivalence proofs, in about two and a
+half minutes, the three layouts one after another.
 
 | Check | Target | Result |
 |---|---|---|
@@ -246,44 +251,36 @@ side at four threads each.
 
 ## 7. Release status
 
-Release 1.0 is the engine's RTL before this revision, which repairs it. In
-release 1.0 a refresh could be loaded for a rank in the cycle in which the
-rank settled, and was then handshaken with `sr_ack` high or for a disabled
-rank (in per-bank mode the engine's round kept a set that the DRAM never
-got). A commit's new set governed the refresh class a cycle late, CREDIT
-took PULLIN_MAX 0, a set in which refresh cannot keep up at 2x could drop
-credit at the balance's clamp, and `req_valid` stayed high in the first
-cycle with `rst_n` low. Each of these has a test in `dv/tests/list.txt`
-(`rep_*`, `unit:crn_regs_header_tb`) that failed on release 1.0 and passes
-on this revision.
+The engine in this revision meets the release conditions below and misses
+two of its targets, which section 8 lists.
 
 A release needs every feature, no known data corruption or hang, and the
 release checks run on the release revision. Every feature of section 2 is
 built in both builds, and no known issue of section 8 corrupts data or
 hangs. `make synth` on both builds, `make pnr` with its equivalence proofs,
-`make netlist-checks` and `make test-long` ran on this revision from a clean
-export of it, with the results of sections 5 and 6.
+`make netlist-checks` and `make test-long` ran on clean exports of this
+revision's RTL, constraints and testbench, with the results of sections 5
+and 6.
 
-The release checks are `make synth`, `make pnr`, `make netlist-checks` and,
-since the scheduler's tests joined CI, `make test-long`. The two 64 ms tests
-left per-landing CI because a CI run on a 2-core machine is close to its
-100-minute limit without them. In this revision's run they took 704 s of
-processor time together, and each counted exactly 8,192 refreshes (or
-rounds) on every rank (section 5).
+The release checks are `make synth`, `make pnr`, `make netlist-checks` and
+`make test-long`. The two 64 ms tests run outside CI because a CI run on a
+2-core machine is close to its 100-minute limit with them. In this
+revision's run the two took 604 s of processor time together (281.6 s and 322.0 s), and each
+counted exactly 8,192 refreshes (or rounds) on every rank (section 5).
 
-Two targets of the engine are missed and listed in section 8: the 2 % limit
-on ACT requests blocked by refresh at 2x in per-bank mode, and 480 MHz in
-synthesis, with ideal clocks before repair and in the estimate after repair
-(the base build and the tracker units meet it after layout). The aim of a CI
-run of 75 minutes on a 2-core machine, missed by earlier revisions, was met
-in the one 2-core run of this revision (55 min 55 s), with the 64 ms tests
-outside CI. The scheduler is not released; its state is in section 9.
+The two missed targets are the 2 % limit on ACT requests blocked by refresh
+at 2x in per-bank mode, and 480 MHz in synthesis, with ideal clocks before
+repair and in the estimate after repair (the base build and the tracker
+units meet it after layout). The aim of a CI run of 75 minutes on a 2-core
+machine was met in this revision's one 2-core run (52 min 53 s), with the
+64 ms tests outside CI. The scheduler is not released; its
+state is in section 9.
 
 The table gives the runs of `.ci/run` on a clean clone with an empty HOME,
 each restricted to its cores with `taskset`. Processor time is user and system
-time. The runs before this revision passed with 267 passed and 0 failed, the
-four known issues of `dv/tests/known_issues.txt` failing for their listed
-reasons, and ran the 64 ms tests.
+time. In every run the four known issues of `dv/tests/known_issues.txt` failed
+for their listed reasons. The runs of the engine before the scheduler
+(267 passed) ran the 64 ms tests.
 
 | Revision | Cores | Wall time | Processor time | Result |
 |---|---|---|---|---|
@@ -295,15 +292,17 @@ reasons, and ran the 64 ms tests.
 | scheduler's first landing, with other jobs on the other six cores | 2 | 105 min 7 s | 12,107 s | 370 passed, 0 failed |
 | scheduler's timing repair, beside the 2-core run below | 6 | 42 min 27 s | 12,164 s | 393 passed, 0 failed |
 | scheduler's timing repair, beside the 6-core run above for its first 43 minutes | 2 | 96 min 19 s | 11,354 s | 393 passed, 0 failed |
-| this revision, beside the 2-core run below | 6 | 22 min 50 s | 6,798 s | 416 passed, 0 failed |
-| this revision, beside the 6-core run above for its first 23 minutes | 2 | 55 min 55 s | 6,582 s | 416 passed, 0 failed |
+| scheduler's testbench repairs, beside the 2-core run below | 6 | 22 min 50 s | 6,798 s | 416 passed, 0 failed |
+| scheduler's testbench repairs, beside the 6-core run above for its first 23 minutes | 2 | 55 min 55 s | 6,582 s | 416 passed, 0 failed |
+| this revision, beside the 2-core run below | 6 | 21 min 30 s | 6,528 s | 444 passed, 0 failed |
+| this revision, beside the 6-core run above for its first 21 minutes | 2 | 52 min 53 s | 6,275 s | 444 passed, 0 failed |
 
-The two runs of each of the last two revisions ran at the same time on one
-8-core machine, on cores 2 to 7 and on cores 0 and 1, so each slowed the
-other while both ran. The 2-core run of this revision is 44 min 5 s under
-the 100-minute limit. It took about 40 % less processor time than the
-previous revision's, with a similar amount of work, and the cause of the
-difference was not measured.
+The two runs of each of the last three revisions ran at the same time on
+one 8-core machine, on cores 2 to 7 and on cores 0 and 1, so each slowed the
+other while both ran. In this revision the 64 ms tests ran on cores 2 to 7
+in the first minute of the 6-core run, and `make coverage-sched` for three
+minutes of the 2-core run after the 6-core run had ended. The 2-core run of this revision is 47 min
+7 s under the 100-minute limit.
 
 ## 8. Known issues
 
@@ -324,8 +323,8 @@ counted as a failure.
   of the run has passed (the end-of-run register, credit and tracker checks
   included), so its known-issue entry, which expects the figure's message,
   excuses nothing else.
-- Neither build meets 480 MHz in `make synth`: -44.2 ps (base) and -68.6 ps
-  (tracker) in the estimate after repair, -3.1 ps and -85.4 ps with ideal
+- Neither build meets 480 MHz in `make synth`: -37.2 ps (base) and -63.9 ps
+  (tracker) in the estimate after repair, -29.0 ps and -7.1 ps with ideal
   clocks before repair, against positive setup and hold slack at both
   corners after layout (section 6). The estimate's worst paths are the
   request port and `blocked`, each a register and one or two gates to a port
@@ -334,9 +333,11 @@ counted as a failure.
   repair the base build's worst path runs from the accounting unit's refresh
   event register, a net of fan-out 64, through two adder chains to the
   guard's blocked register, and the tracker build's from a table pipeline's
-  register-file read into its maximum-count tree, a path that the table
-  pipeline synthesized alone meets with +59.3 ps. `doc/layout.rst` section 2
-  gives the paths.
+  stage-1 register into its maximum-count tree, a path that the table
+  pipeline synthesized alone meets with +59.3 ps. In the tracker build's
+  estimate one path between registers also misses, by 0.6 ps (the arbiter's
+  issue event bank mask to a threshold flag of the accounting unit).
+  `doc/layout.rst` section 2 gives the paths.
 - Six inputs of the tracker units are not driven straight from a register in
   the full build, and their arrival at the unit pins was not measured, so the
   625 ps input delay of the unit layout runs is not justified by a
@@ -358,16 +359,33 @@ counted as a failure.
   the timer pulls rank 0 in to a balance of -1, below the zero pull-in limit,
   where `a_owed_bounded` stops the run.
 - The register unit's refresh rule (section 8.3 of the interface
-  specification) rests on an argument and on runs at its exact edges (four
-  ranks at 2x, RFM always waiting, urgent requests taken in their 48th cycle,
-  300,000 cycles, balance at most 14 and ages at most 18 against limits of 16
-  and 20). Those edge runs were made once and are not in the test list, and
-  no proof shows that the balance stays bounded under the rule.
-- In the tracker build `rep_pullin_zero` and `rep_credit_rule`, which enable
-  no rank, stop making progress at cycle 0 and end at the runner's time limit
-  instead of the cycle watchdog. They are listed for the base build only. The
-  cause, probably the tracker's hot-row set-up with TRK_EN clear, was not
-  found.
+  specification) rests on an argument and on runs at its edges, not on a
+  proof that the balance stays bounded under it. The runs in the test list
+  are per-bank: `rep_rule_edge_pb` (four ranks at 2x at the rule's least
+  TREFI, RFM always waiting, urgent requests taken in their 48th cycle;
+  balance at most 12 and ages at most 16 against limits of 16 and 20) and
+  `rep_pb_rfm_hold` and `rep_pb_rfm_hold_875` (the least TREFI with RFMsb
+  windows of 1,023 and 875 cycles and every set needing RFM; balance at most
+  10, ages at most 13). The all-bank edge was run once at 300,000 cycles
+  (balance at most 14, ages at most 18) on an earlier revision, and that run
+  is not in the test list.
+- The bounded-balance proofs of the credit timer (`formal/README.rst`) drive
+  the timer from a responsive environment that forces by age with no pull-in
+  term, as the rule stood before this revision, so they do not cover the
+  present forcing rule; the sequencer's SVA `a_forced_floor` and the
+  simulations check it.
+- While refresh forces a rank, the arbiter holds back every RFM of that rank,
+  class 2 included (section 6.5 of the interface specification). An ACT
+  that reaches RAA_MMT in that time stays blocked by the ceiling until the
+  forced refresh or a later RFM lowers the count, so no row goes
+  unprotected, but those ACTs wait longer.
+- The rank checker leaves out of its blocked-mask check the cycle after a
+  commit load of a per-bank rank, in which the mask still shows the old set's
+  drain (section 4.3 of the interface specification).
+- The testbench's cycle watchdog cannot end a loop inside one time step;
+  only the runner's processor-time limit ends such a run. `crn_tb.fail`
+  ends the simulation at the next scheduling point, so a caller that goes on
+  after it runs until it next waits.
 - The two 64 ms tests run in the team simulator only (`make test-long`).
   Measured side by side on the testbench of release 1.0, a plain Verilator
   build ran them about five times slower than the simulator (176 s against
@@ -405,12 +423,16 @@ counted as a failure.
   the table pipeline at counts below 16; at full scale they did not finish.
   The proofs and their reductions are listed in `formal/README.rst`.
 - Coverage exclusions, each with its reason, are in
-  `dv/coverage/exclusions.txt`. The register unit refuses every set that
-  breaks the refresh rule of section 8.3 of the interface specification, so
-  with a scheduler that keeps the urgent rule the balance stays within 16 and
-  every age within 20. The balance saturation at 127 and the age saturation
-  at 63 in the credit timer are reached only by a scheduler that breaks the
-  urgent rule for many slots, and the specification gives no value for them.
+  `dv/coverage/exclusions.txt`. Under the refresh rule of section 8.3 of the
+  interface specification and a scheduler that keeps the urgent rule, the
+  balance stays within 4 * POSTPONE_MAX and every age within the gap limit,
+  except after a commit that lowers TREFI, whose accumulator can then earn a
+  slot a cycle for up to 85 slots (from TREFI 0xFFFFFF to 0x030400): the
+  balance then stays at or below 103 and every age at or below 107
+  (`credit_trefi_drop` reaches 97 and 89). The balance clamp at 127 and the
+  age clamp at 127 in the credit timer are reached only by a scheduler that
+  breaks the urgent rule, for which the specification gives no value, and
+  the 103 and 107 rest on that arithmetic and the runs, not on a proof.
 - The gate-level checks run without timing on typical-corner cell models, one
   test and one seed, without the bound assertions.
 - CI did not fit a 2-core machine in 75 minutes on the revisions before this
@@ -420,7 +442,7 @@ counted as a failure.
   tests ended after 45 minutes and the coverage step after 61, and the proofs
   and mutants, side by side, took the last 14 minutes. The 64 ms tests are
   release checks now, and the scheduler's steps have joined CI. This
-  revision's one 2-core run took 55 min 55 s (section 7), and how much runs
+  revision's one 2-core run took 52 min 53 s (section 7), and how much runs
   scatter has not been measured. The seven engine unit testbenches are still
   built at the default -Os.
 
@@ -531,14 +553,14 @@ Each figure names the make target and test that measured it.
 | first cycle of `rank_closed` after `rank_stop` | the cycle of section 8 of the specification | exact for an idle rank, an open bank (TRP after its PREab), a maintenance request and a queued entry passed over by the pick | `make test-sched`, rank_closed_stop, rank_closed_passed_over |
 | late kill, `blocked` high in the ACT's issue cycle alone | ACT dropped, then issued three cycles later | 4 of 4 ACTs dropped and issued three cycles later, each counted by the reference model | `make test-sched`, late_kill_seen |
 | late kill with the engine, forced refreshes at FORCE_LEVEL 1 under traffic, 60,000 cycles | at least one seen at the ports | 12 late kills, no empty row slot without a cause | `make test-sys`, late_kill (base build) |
-| scheduler test list | every test passes | 78 passed, 0 failed | `make test-sched` |
+| scheduler test list | every test passes | 82 passed, 0 failed | `make test-sched` |
 | system test list, both engine builds | every test passes | 13 passed, 0 failed | `make test-sys` |
 | scheduler mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 27 killed, 1 proved equivalent, 2 waived (m24, m27) | `make mutants-sched` |
 | Murphi models | no error, each under 5 minutes | both pass: ordering 3,583,547 states in 4 min 39 s, pipeline 823,408 states in 3 min 30 s | `make model` |
-| line and branch coverage of `rtl/sched/` | 90 % each, every file | 99.8 % of lines (895 of 897), 99.7 % of branches (337 of 338), every file above 90 %, from 47 of the 48 top-level tests of the list (section 9.6) | `make coverage-sched` with `SCHED_COV_LIST` holding those tests (outside CI) |
-| proofs of the queues (DEPTH 4, with the hazard unit) and the bank table (full size) | every property proved | 21 queue and 11 bank-table properties proved by k-induction, and their concurrent forms pass 15 runs in the simulator (`formal/README.rst`, section 7) | `make formal-sched` |
-| setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | -82.6 ps (missed), 225,641 cells, 21,684 registers | `make synth-sched` |
-| setup slack at 480 MHz, ASAP7 slow corner, ideal clocks before repair | >= 0 | -361.2 ps (missed) | `make synth-sched` |
+| line and branch coverage of `rtl/sched/` | 90 % each, every file | 99.8 % of lines (897 of 899), 99.7 % of branches (338 of 339), every file above 90 %, the whole list (82 tests) | `make coverage-sched` (outside CI) |
+| proofs of the queues (DEPTH 4, with the hazard unit) and the bank table (full size) | every property proved | 21 queue and 12 bank-table properties proved by k-induction, and their concurrent forms pass 15 runs in the simulator (`formal/README.rst`, section 7) | `make formal-sched` |
+| setup slack at 480 MHz, ASAP7 slow corner, estimate after repair | >= 0 | -60.3 ps (missed), 229,424 cells, 21,940 registers | `make synth-sched` |
+| setup slack at 480 MHz, ASAP7 slow corner, ideal clocks before repair | >= 0 | -221.0 ps (missed) | `make synth-sched` |
 
 Synthesis reports its estimate with layout wires after repair and the
 ideal-clock slack before repair. Three paths were fixed in the RTL on the way
@@ -563,9 +585,8 @@ and qualified by the ACT flag in the issue cycle. Under the constraints of
 section 2.1 of the specification (clock uncertainty, port drive and load, the
 shares of the paths that cross the engine and the scheduler) the estimate's
 worst path runs from `maint_banks` to `maint_ready` within the scheduler's
-15 % share, and the worst path before repair from the issue stage's column
-rank register through the pick into the late kill's bank register
-(`act_select_q`).
+15 % share, and the worst paths before repair from the read request port
+into the register unit's event counters and the read queue's free index.
 
 The units are laid out one by one with `make pnr-sched`, both queues at 16
 entries through their DEPTH parameter (`doc/sched/layout.rst`). The runs
@@ -619,15 +640,15 @@ forced refreshes whose drain kills an ACT in flight (late_kill).
 
 Each line gives the issue and its reason.
 
-- 480 MHz is missed in `make synth-sched`: -82.6 ps in the estimate after
-  repair and -361.2 ps with ideal clocks before repair. The estimate's worst
+- 480 MHz is missed in `make synth-sched`: -60.3 ps in the estimate after
+  repair and -221.0 ps with ideal clocks before repair. The estimate's worst
   path runs from the maintenance request port to `maint_ready` within the
   scheduler's 15 % share of the request path (section 2.1 of the
   specification), timed with 80 ps of setup uncertainty, and `blocked` to
-  `act_valid` misses by -2.2 ps within its 18.5 %. Before repair the worst
-  endpoints are the late kill's bank register (`act_select_q`), reached from
-  the issue stage's column rank register through the pick's masks and the
-  row choice. The ideal-clock figure moves between runs of slightly
+  `act_valid` misses by 4.7 ps within its 18.5 %. Before repair the worst
+  endpoints are the register unit's event counters and the read queue's free
+  index and count, reached from the read request port (`rd_bank`,
+  `rd_rank`). The ideal-clock figure moves between runs of slightly
   different RTL by up to a few hundred picoseconds, because it times large
   fan-out nets without buffers.
 - Layout is run unit by unit (section 9.5) and not for the whole block. The
@@ -658,20 +679,10 @@ Each line gives the issue and its reason.
   a stall of one bank, and it has no bounded-wait check. The ordering model
   takes about 4 min 40 s of its 5 min 30 s limit on a loaded machine.
 - Scheduler coverage is not part of CI. `make coverage-sched` runs the whole
-  list with coverage and reports it, and with it in place of `make
-  test-sched` a CI run would take about 4 minutes more of two cores by the
-  figures that follow. It was left out while the 2-core margin was a few
-  minutes, and was not added in this revision, whose one 2-core run left
-  44 minutes (section 7). Built without
-  optimization, the top-level testbench's coverage build and its 48 runs
-  took 887 s of processor time, against about 470 s for its plain build and
-  runs. On this revision's RTL only those 48 tests were run with coverage
-  (section 9.5), and one of them, rank_closed_passed_over, ran in its form
-  before its setup was corrected, failed and is not in the figures. The whole list was run with coverage once, on the RTL
-  before the timing changes, with the same figures (`doc/sched/test_plan.rst`,
-  section 5). The one branch not reached is the target decode of the
-  maintenance codes 5 to 7, which section 7.1 of the specification says the
-  engine never presents.
+  list with coverage and reports it; on a clean export of this revision it
+  took 764 s of processor time for its builds and 82 runs (section 9.5). The
+  one branch not reached is the target decode of the maintenance codes 5 to
+  7, which section 7.1 of the specification says the engine never presents.
 - Mutant m04 of `dv/sched/mutants/table.tsv` (the tWR term of the bank
   table's auto-precharge point compared with > instead of >=) reaches no
   port of the scheduler. It is killed by `rep_ap_exact` only through the
@@ -682,12 +693,14 @@ Each line gives the issue and its reason.
   tRC and tFAW of one bank at a time. Progress within the bound of section 11.2 of the specification is
   not proven, a queue proof at DEPTH 8 did not finish in 5 minutes, and the
   row state, the pick's masks, tRRD, tREFSBRD, the column rules and the rank
-  switch have no proof. A tRC limit one cycle short is caught only by the
-  proof, because at the reset values tRC equals tRAS + tRP and no test gives
-  tRC the last word.
-- CI on two cores took 55 min 55 s in one run of this revision and 96 min 19 s
-  in one run of the revision before (section 7), each with the machine's
-  other cores busy for part of it. The difference was not explained, and
+  switch have no proof. A closing bank's PRE readiness that leaves out the
+  RD term (planted fault b16 of `formal/README.rst`, section 7) is caught
+  only by the proof, and so is a tRC limit one cycle short, because at the
+  reset values tRC equals tRAS + tRP and no test gives tRC the last word.
+- CI on two cores took 52 min 53 s in one run of this revision, 55 min 55 s
+  and 96 min 19 s in one run of each of the two revisions before (section
+  7), each with the machine's other cores busy for part of it. The
+  difference between the last two of those was not explained, and
   run-to-run scatter has not been measured. The largest
   parts of the scheduler's share are the system test's two builds and its
   1 ms runs, the scheduler mutants and the top-level testbench's build. The
