@@ -24,9 +24,9 @@ corners, WC (SS libraries) and BC (FF libraries). In the base run the clock
 tree may spend up to 10 % of the period on useful skew (``PNR_USEFUL_SKEW``
 in ``tools/flow.mk``): the registers that drive ``blocked`` get a clock about
 60 ps earlier than the latest registers, which their input paths, with more
-than 250 ps of slack, can give, and hold is repaired again after the tree. The register-file macros
-of the tracker enter through ADDITIONAL_LEFS and ADDITIONAL_LIBS with a
-placement halo of 2 um.
+than 250 ps of slack, can give, and hold is repaired again after the tree.
+The register-file macros of the tracker enter through ADDITIONAL_LEFS and
+ADDITIONAL_LIBS with a placement halo of 2 um.
 
 Synthesis reads ``syn/crn_synth.sdc`` after ``syn/crn.sdc``. It holds a false
 path from ``rst_n``, because the reset is not buffered before placement and

@@ -111,7 +111,7 @@ PNR_TRACKER_vrr_gen  := 1
 # The base build's outputs leave from registers with 16.5 % and 20 % of the
 # period (section 2.1 of the interface specification), so its clock tree may
 # bring those registers' clocks forward by up to 10 % of the period where
-# their input paths have slack to give (doc/layout.rst section 3)
+# their input paths have slack to give (doc/layout.rst section 1)
 PNR_USEFUL_SKEW_base := 10%
 
 # The command scheduler (crn_sched), far above the size that the flow takes
