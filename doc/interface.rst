@@ -410,15 +410,34 @@ round. A REFsb consumes one slot and a REFab four, in either mode.
 
 Each rank has a phase accumulator in units of 1x cycles with 8 fractional
 bits. In every cycle in which the rank is ACTIVE or SETTLING it adds 4.0 at 1x
-or 8.0 at 2x. When the sum reaches TREFI, TREFI is subtracted and one slot is
-earned. Because TREFI is at least 128.0, at most one slot is earned per cycle.
+or 8.0 at 2x. When the sum reaches the TREFI in force (below), that TREFI is
+subtracted and one slot is earned. Because TREFI is at least 128.0, at most one
+slot is earned per cycle.
 The rate applied in cycle *t* is ``rate_2x`` sampled in cycle *t* - 1 (the
 input is registered on entry). The elapsed fraction of the interval is kept
 across a rate change, so a switch at any cycle neither loses nor gains credit
-and the long-run average is exact. If a commit lowers TREFI below the
-accumulator, the rank earns one slot per cycle until the accumulator is below
-the new TREFI, so no credit is lost. The accumulator starts at zero when a rank
+and the long-run average is exact. The accumulator starts at zero when a rank
 leaves OPENING and is kept across self-refresh.
+
+The TREFI that the accumulator is compared with is the TREFI in force. A
+commit load in cycle *L* (section 8.1) starts a hold that lasts from cycle
+*L* + 1 through cycle *L* + *H*, where *H* = *W* + 384, *W* is the widest
+window of the set that the load replaced (the largest of its TRFC_AB, TRFC_SB,
+TRFM_AB, TRFM_SB and TVRR) and 384 cycles are the urgent budget of section
+8.3. A load during a hold ends it at the later of its own end and *L* + *H*.
+During a hold the TREFI in force is the larger of the active TREFI and the
+largest TREFI that a load has replaced since the hold began; outside a hold it
+is the active TREFI. A rank that is DISABLED or OPENING has no hold. A window
+opened under a replaced set ends within *W* cycles of the load, so a refresh
+that it holds back, with its urgent budget, is paid at a rate that the
+replaced set's refresh rule allows. A commit that raises TREFI thus takes
+effect from cycle *L* + 1, and one that lowers it at the end of the hold.
+
+If the accumulator is at or above the TREFI in force in a cycle in which the
+rank is ACTIVE or SETTLING, which only a hold that ends above a lower TREFI
+leaves, the rank earns one slot in that cycle and the accumulator restarts
+from zero. The elapsed fraction of the replaced interval was below one slot,
+so no credit is lost, and a hold gains the rank at most one slot.
 
 6.2 Balance and limits
 ----------------------
@@ -446,8 +465,13 @@ the limit of the rank's active set in that cycle, and it shows in ERR_STATUS
 from the next cycle (section 9). It is raised again only after the rank has
 been within its limits. With a scheduler that keeps the port rules and a legal
 configuration (the refresh rule of section 8.3) this happens only after a
-commit that lowers POSTPONE_MAX below the balance or an age of a rank, or
-lowers TREFI below a rank's accumulator.
+commit that lowers POSTPONE_MAX below the balance or an age of a rank, or after
+the slot that the end of a hold can add (section 6.1). Counting stops only at
+the bounds of its registers: the balance stays within -128 to 127, the range of
+RANK_STATUS.OWED, and each age at or below 127. A scheduler that keeps the port
+rules never brings a rank to 127 under the refresh rule (section 8.3). One that
+breaks the urgent rule (URGENT_LATE, section 9) for long enough can: the
+balance and the ages then stay at 127, and a slot earned there is lost.
 
 A commit that lowers POSTPONE_MAX loads into the rank in a cycle *L* under
 the rules of section 8.1, for example while the output register holds a
@@ -866,7 +890,10 @@ reset set meets the rule. A write to TREFI, TRFC, TRFM, TVRR or MODE is refused
 with PSLVERR and changes nothing if the shadow set with its merged value would
 break the rule (section 8.1). To lower TREFI, software writes the windows first,
 and to raise a window or set REF_PER_BANK it writes TREFI first. Under the rule
-the balance stays far inside the range of RANK_STATUS.OWED.
+the balance stays far inside the range of RANK_STATUS.OWED, also across
+commits: the hold of section 6.1 pays every refresh that windows of a replaced
+set hold back at the rate of that set, and each load adds at most one slot
+early.
 
 The outcome of a transfer (refusal and read data) is decided in its setup
 phase. A commit write counts in its own cycle, so a rank already at its

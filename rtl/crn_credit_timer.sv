@@ -211,20 +211,94 @@ module crn_credit_timer
   end
 
   // ---------------------------------------------------------------------------
+  // TREFI in force
+  // ---------------------------------------------------------------------------
+  // Windows opened under a replaced set can hold refresh back after a load,
+  // for at most that set's widest window, and a held-back refresh then waits
+  // at most the urgent budget more. A load therefore starts a hold of that
+  // length in which the largest TREFI replaced since the hold began stays in
+  // force while it is above the active one, so a commit that lowers TREFI
+  // takes effect once such a refresh has had the time that its set's refresh
+  // rule gives it (interface specification, section 6.1).
+  //
+  // The TREFI in force is a register, so the accumulator compares with one
+  // register as before. Its next value follows the register unit's active
+  // copy, which takes the shadow TREFI on a load and in every DISABLED
+  // cycle. Each candidate is compared from registers alone and the load,
+  // which comes from the APB access phase, only selects.
+  localparam int HOLD_WIDTH = $clog2((1 << WINDOW_WIDTH) + URGENT_BUDGET);
+  localparam logic [HOLD_WIDTH-1:0] HOLD_BUDGET = HOLD_WIDTH'(URGENT_BUDGET);
+
+  logic [ HOLD_WIDTH-1:0] hold_count_q;
+  logic [ HOLD_WIDTH-1:0] hold_count_next;
+  logic [TREFI_WIDTH-1:0] held_q;
+  logic [TREFI_WIDTH-1:0] held_next;
+  logic [TREFI_WIDTH-1:0] force_q;
+  logic [TREFI_WIDTH-1:0] force_next;
+  logic                   holding;
+  logic [ HOLD_WIDTH-1:0] hold_left;
+  logic [ HOLD_WIDTH-1:0] hold_length;
+  logic [TREFI_WIDTH-1:0] held_on_load;
+  logic [TREFI_WIDTH-1:0] force_on_load;
+  logic [TREFI_WIDTH-1:0] force_kept;
+
+  always_comb begin
+    holding         = (hold_count_q != '0);
+    hold_left       = holding ? hold_count_q - HOLD_WIDTH'(1) : '0;
+    hold_length     = HOLD_WIDTH'(open_length) + HOLD_BUDGET;
+
+    // In a hold the TREFI in force is already the larger of the two
+    held_on_load    = holding ? force_q : trefi;
+    force_on_load   = (held_on_load > cfg.shadow_trefi) ? held_on_load : cfg.shadow_trefi;
+    force_kept      = ((hold_left != '0) && (held_q > trefi)) ? held_q : trefi;
+
+    hold_count_next = hold_left;
+    held_next       = held_q;
+    force_next      = force_kept;
+    if (state_q == RANK_DISABLED) begin
+      hold_count_next = '0;
+      force_next      = cfg.shadow_trefi;
+    end else if (cleared_next) begin
+      hold_count_next = '0;
+      force_next      = cfg.load[RANK] ? cfg.shadow_trefi : trefi;
+    end else if (cfg.load[RANK]) begin
+      hold_count_next = (hold_left > hold_length) ? hold_left : hold_length;
+      held_next       = held_on_load;
+      force_next      = force_on_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count_q <= '0;
+      held_q       <= '0;
+      force_q      <= CFG_RESET.trefi;
+    end else begin
+      hold_count_q <= hold_count_next;
+      held_q       <= held_next;
+      force_q      <= force_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Interval accumulator
   // ---------------------------------------------------------------------------
   // Both sums are formed in parallel and the sign of the wrapped one selects,
-  // so the earn bit is a single carry chain from the registers.
+  // so the earn bit is a single carry chain from the registers. An
+  // accumulator at or above the TREFI in force, which only the end of a hold
+  // leaves, earns one slot and restarts from zero.
   logic [ACC_WIDTH-1:0] step;
   logic [ACC_WIDTH-1:0] acc_sum;
   logic [ACC_WIDTH+1:0] acc_wrap;
+  logic                 surplus;
   logic                 earn;
   logic [ACC_WIDTH-1:0] acc_next;
 
   always_comb begin
     step     = rate_2x ? STEP_2X : STEP_1X;
     acc_sum  = acc_q + step;
-    acc_wrap = {2'b00, acc_q} + {2'b00, step} - {2'b00, trefi};
+    acc_wrap = {2'b00, acc_q} + {2'b00, step} - {2'b00, force_q};
+    surplus  = (acc_q >= force_q);
     earn     = running && !acc_wrap[ACC_WIDTH+1];
 
     if (cleared_next || opening_done) begin
@@ -232,7 +306,7 @@ module crn_credit_timer
     end else if (!running) begin
       acc_next = acc_q;
     end else if (earn) begin
-      acc_next = acc_wrap[ACC_WIDTH-1:0];
+      acc_next = surplus ? '0 : acc_wrap[ACC_WIDTH-1:0];
     end else begin
       acc_next = acc_sum;
     end

@@ -26,6 +26,7 @@ package crn_pkg;
   // Specification constants
   // ---------------------------------------------------------------------------
   localparam int T_URGENT_MAX    = 48;
+  localparam int URGENT_BUDGET   = 2 * NUM_RANKS * T_URGENT_MAX;
   localparam int TRK_ACT_SPACING = 8;
   localparam int SLOTS_PER_ROUND = REFRESH_SETS;
 

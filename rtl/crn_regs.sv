@@ -387,7 +387,6 @@ module crn_regs
   // Half of TREFI in whole cycles, less the urgent budget, must hold every
   // window, and in per-bank mode four REFsb windows less three more budgets.
   // Each window gets its own compare, so no max or adder sits on the path.
-  localparam int URGENT_BUDGET = 2 * NUM_RANKS * T_URGENT_MAX;
   localparam int HALF_WIDTH = TREFI_WIDTH - FRAC_BITS - 1;
 
   typedef logic [HALF_WIDTH:0] spare_t;
@@ -623,8 +622,10 @@ module crn_regs
     assign cfg.active[r] = active_q[r];
   end
 
-  assign cfg.rank_en    = rank_en_q;
-  assign cfg.shadow_mmt = shadow_q.raa_mmt;
+  assign cfg.load         = commit_load;
+  assign cfg.rank_en      = rank_en_q;
+  assign cfg.shadow_trefi = shadow_q.trefi;
+  assign cfg.shadow_mmt   = shadow_q.raa_mmt;
 
   // Commit wish from registers alone, for the arbiter. The write of the
   // access phase is known from its setup phase, so the APB inputs stay off
