@@ -77,6 +77,8 @@ module crn_act_account_formal
 
   assign cfg_bus.rank_en      = '1;
   assign cfg_bus.shadow_mmt   = shadow_mmt;
+  assign cfg_bus.load         = '0;
+  assign cfg_bus.shadow_trefi = '0;
   assign rank_bus.round_done  = '0;
   assign rank_bus.forced      = '0;
   assign rank_bus.window_open = '0;

@@ -46,6 +46,8 @@ module crn_bank_guard_formal
   end
 
   assign cfg_bus.rank_en           = '1;
+  assign cfg_bus.load              = '0;
+  assign cfg_bus.shadow_trefi      = '0;
   assign issue_bus.hs              = hs;
   assign issue_bus.req_valid       = hs;
   assign issue_bus.req_urgent      = 1'b0;

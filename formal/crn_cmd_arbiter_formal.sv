@@ -67,6 +67,8 @@ module crn_cmd_arbiter_formal
 
   assign cfg_bus.rank_en           = '1;
   assign cfg_bus.commit_wanted     = '0;
+  assign cfg_bus.load              = '0;
+  assign cfg_bus.shadow_trefi      = '0;
   assign rank_bus.round_done       = '0;
   assign rank_bus.forced           = forced;
   assign act_bus.valid             = '0;

@@ -17,11 +17,12 @@ module crn_credit_timer_formal
     input logic                                      rate_2x,
     input logic                                      sr_req,
     input logic                                      rank_en,
-    input logic [ TREFI_WIDTH-1:0]                   trefi,
-    input logic [ROUNDS_WIDTH-1:0]                   postpone_max,
-    input logic [ROUNDS_WIDTH-1:0]                   pullin_max,
-    input logic [ FORCE_WIDTH-1:0]                   force_level,
-    input logic [             4:0][WINDOW_WIDTH-1:0] windows,
+    input logic                                      load,
+    input logic [ TREFI_WIDTH-1:0]                   shadow_trefi,
+    input logic [ROUNDS_WIDTH-1:0]                   shadow_postpone,
+    input logic [ROUNDS_WIDTH-1:0]                   shadow_pullin,
+    input logic [ FORCE_WIDTH-1:0]                   shadow_force,
+    input logic [             4:0][WINDOW_WIDTH-1:0] shadow_windows,
     input logic                                      ev_valid,
     input cmd_e                                      ev_cmd,
     input logic [  RANK_WIDTH-1:0]                   ev_rank,
@@ -38,6 +39,8 @@ module crn_credit_timer_formal
   localparam int WIDE = ACC_WIDTH + 2;
   localparam int LEDGER_WIDTH = OWED_WIDTH + 4;
   localparam int WAIT_WIDTH = $clog2(DEADLINE + 2);
+  localparam int HOLD_WIDTH = $clog2((1 << WINDOW_WIDTH) + URGENT_BUDGET);
+  localparam int EARLY_WIDTH = 3;
   localparam logic [WIDE-1:0] STEP_1X = WIDE'(4 << FRAC_BITS);
   localparam logic [WIDE-1:0] STEP_2X = WIDE'(8 << FRAC_BITS);
   localparam logic signed [LEDGER_WIDTH-1:0] OWED_TOP = LEDGER_WIDTH'((1 << (OWED_WIDTH - 1)) - 1);
@@ -51,7 +54,13 @@ module crn_credit_timer_formal
   crn_issue_if issue_bus ();
   crn_block_if block_bus ();
   crn_err_if err_bus ();
-  logic sr_ack;
+  logic                                      sr_ack;
+
+  logic [ TREFI_WIDTH-1:0]                   trefi;
+  logic [ROUNDS_WIDTH-1:0]                   postpone_max;
+  logic [ROUNDS_WIDTH-1:0]                   pullin_max;
+  logic [ FORCE_WIDTH-1:0]                   force_level;
+  logic [             4:0][WINDOW_WIDTH-1:0] windows;
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -68,22 +77,26 @@ module crn_credit_timer_formal
     cfg_bus.active[0].tvrr         = windows[4];
   end
 
-  assign cfg_bus.rank_en      = {{(NUM_RANKS - 1) {1'b0}}, rank_en};
-  assign rank_bus.round_done  = {{(NUM_RANKS - 1) * REFRESH_SETS{1'b0}}, round_done};
-  assign rank_bus.forced      = '0;
-  assign rank_bus.window_open = {{(NUM_RANKS - 1) {1'b0}}, window_open};
-  assign issue_bus.hs         = 1'b0;
-  assign issue_bus.ev_valid   = ev_valid;
-  assign issue_bus.ev_cmd     = ev_cmd;
-  assign issue_bus.ev_rank    = ev_rank;
-  assign issue_bus.ev_banks   = ev_banks;
-  assign issue_bus.ev_row     = '0;
-  assign issue_bus.req_valid  = req_valid;
-  assign issue_bus.req_urgent = 1'b0;
-  assign issue_bus.req_cmd    = CMD_REFAB;
-  assign issue_bus.req_rank   = req_rank;
-  assign issue_bus.req_banks  = '0;
-  assign issue_bus.req_row    = '0;
+  assign cfg_bus.load          = {{(NUM_RANKS - 1) {1'b0}}, load};
+  assign cfg_bus.rank_en       = {{(NUM_RANKS - 1) {1'b0}}, rank_en};
+  assign cfg_bus.shadow_trefi  = shadow_trefi;
+  assign cfg_bus.shadow_mmt    = '0;
+  assign cfg_bus.commit_wanted = '0;
+  assign rank_bus.round_done   = {{(NUM_RANKS - 1) * REFRESH_SETS{1'b0}}, round_done};
+  assign rank_bus.forced       = '0;
+  assign rank_bus.window_open  = {{(NUM_RANKS - 1) {1'b0}}, window_open};
+  assign issue_bus.hs          = 1'b0;
+  assign issue_bus.ev_valid    = ev_valid;
+  assign issue_bus.ev_cmd      = ev_cmd;
+  assign issue_bus.ev_rank     = ev_rank;
+  assign issue_bus.ev_banks    = ev_banks;
+  assign issue_bus.ev_row      = '0;
+  assign issue_bus.req_valid   = req_valid;
+  assign issue_bus.req_urgent  = 1'b0;
+  assign issue_bus.req_cmd     = CMD_REFAB;
+  assign issue_bus.req_rank    = req_rank;
+  assign issue_bus.req_banks   = '0;
+  assign issue_bus.req_row     = '0;
 
   crn_credit_timer #(
       .RANK(0)
@@ -113,11 +126,28 @@ module crn_credit_timer_formal
   assign idle    = (state == RANK_DISABLED) || (state == RANK_OPENING);
 
   // ---------------------------------------------------------------------------
+  // Active set
+  // ---------------------------------------------------------------------------
+  // As the register unit keeps it: the shadow set is loaded on a commit load
+  // and in every DISABLED cycle, and here also in reset
+  always_ff @(posedge clk) begin
+    if (!rst_n || load || (state == RANK_DISABLED)) begin
+      trefi        <= shadow_trefi;
+      postpone_max <= shadow_postpone;
+      pullin_max   <= shadow_pullin;
+      force_level  <= shadow_force;
+      windows      <= shadow_windows;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // Reset first. Configuration fields stay in their legal ranges. An issue
-  // event of rank 0 follows a request of rank 0 in the cycle before and
-  // comes only while the rank runs, as the arbiter and the settle rule give.
+  // Reset first. Shadow fields stay in their legal ranges. A load comes only
+  // for a rank that is not DISABLED (section 8.1 of the interface
+  // specification). An issue event of rank 0 follows a request of rank 0 in
+  // the cycle before and comes only while the rank runs, as the arbiter and
+  // the settle rule give.
   logic init_q = 1'b1;
   logic req_mine_q;
   logic ev_mine;
@@ -133,20 +163,23 @@ module crn_credit_timer_formal
     if (init_q) begin
       m_reset_first : assume (!rst_n);
     end
-    m_trefi_legal : assume (trefi >= TREFI_WIDTH'(TREFI_LOW));
-    m_postpone_legal : assume ((postpone_max >= POSTPONE_MIN) && (postpone_max <= POSTPONE_TOP));
-    m_pullin_legal : assume ((pullin_max >= 1) && (pullin_max <= ROUNDS_WIDTH'(PULLIN_MAX_MAX)));
+    m_trefi_legal : assume (shadow_trefi >= TREFI_WIDTH'(TREFI_LOW));
+    m_postpone_legal :
+    assume ((shadow_postpone >= POSTPONE_MIN) && (shadow_postpone <= POSTPONE_TOP));
+    m_pullin_legal :
+    assume ((shadow_pullin >= 1) && (shadow_pullin <= ROUNDS_WIDTH'(PULLIN_MAX_MAX)));
     m_force_legal :
-    assume ((force_level >= 1) && (int'(force_level) + 4 <= int'(postpone_max) * 4));
+    assume ((shadow_force >= 1) && (int'(shadow_force) + 4 <= int'(shadow_postpone) * 4));
     m_cmd_legal : assume (ev_cmd <= CMD_VRR);
     if (!init_q) begin
       m_event_after_request : assume (!ev_mine || (req_mine_q && running));
+      m_load_enabled : assume (!load || (state != RANK_DISABLED));
     end
   end
 
   for (genvar w = 0; w < 5; w++) begin : g_window
     always_comb begin
-      m_window_legal : assume (windows[w] >= WINDOW_MIN);
+      m_window_legal : assume (shadow_windows[w] >= WINDOW_MIN);
     end
   end
 
@@ -165,29 +198,82 @@ module crn_credit_timer_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Hold and TREFI in force
+  // ---------------------------------------------------------------------------
+  // The hold counts the cycles left from this cycle. A load starts or
+  // lengthens it to W + 384 cycles from the next, W the widest window of the
+  // replaced set, and keeps the largest TREFI replaced since it began. A
+  // rank that is DISABLED or OPENING has no hold.
+  logic [  HOLD_WIDTH-1:0] hold;
+  logic [  HOLD_WIDTH-1:0] hold_pre_q;
+  logic [  HOLD_WIDTH-1:0] hold_rest;
+  logic [  HOLD_WIDTH-1:0] hold_length;
+  logic [  HOLD_WIDTH-1:0] hold_next;
+  logic [ TREFI_WIDTH-1:0] held;
+  logic [ TREFI_WIDTH-1:0] held_pre_q;
+  logic [ TREFI_WIDTH-1:0] held_next;
+  logic [ TREFI_WIDTH-1:0] in_force;
+  logic [WINDOW_WIDTH-1:0] widest;
+  logic                    holding;
+
+  always_comb begin
+    widest = windows[0];
+    for (int w = 1; w < 5; w++) begin
+      if (windows[w] > widest) begin
+        widest = windows[w];
+      end
+    end
+    hold_length = HOLD_WIDTH'(widest) + HOLD_WIDTH'(URGENT_BUDGET);
+
+    hold        = idle ? '0 : hold_pre_q;
+    held        = held_pre_q;
+    holding     = (hold != '0);
+    in_force    = (holding && (held > trefi)) ? held : trefi;
+    hold_rest   = holding ? hold - HOLD_WIDTH'(1) : '0;
+    hold_next   = hold_rest;
+    held_next   = held;
+    if (load) begin
+      hold_next = (hold_length > hold_rest) ? hold_length : hold_rest;
+      held_next = (holding && (held > trefi)) ? held : trefi;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_pre_q <= '0;
+      held_pre_q <= '0;
+    end else begin
+      hold_pre_q <= hold_next;
+      held_pre_q <= held_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Phase and balance model
   // ---------------------------------------------------------------------------
   // The model advances from what it saw in the cycle before and the state
   // of this cycle, so it needs none of the timer's next-state terms. The
-  // phase adds 4.0 or 8.0 in each running cycle and gives up TREFI for
-  // every slot, across rate changes and TREFI changes alike.
-  logic        [        WIDE-1:0]                   step;
-  logic        [        WIDE-1:0]                   phase;
-  logic        [        WIDE-1:0]                   phase_next;
-  logic        [        WIDE-1:0]                   phase_pre_q;
-  logic                                             earn_model;
-  logic signed [LEDGER_WIDTH-1:0]                   ledger;
-  logic signed [LEDGER_WIDTH-1:0]                   ledger_next;
-  logic signed [LEDGER_WIDTH-1:0]                   ledger_pre_q;
-  logic        [ FORCE_WIDTH-1:0]                   force_level_q;
-  rank_state_e                                      state_q;
-  logic                                             opened;
-  logic                                             saturated_q;
-  logic                                             lowered_q;
-  logic        [ TREFI_WIDTH-1:0]                   trefi_q;
-  logic        [ROUNDS_WIDTH-1:0]                   postpone_q;
-  logic        [ROUNDS_WIDTH-1:0]                   pullin_q;
-  logic        [             4:0][WINDOW_WIDTH-1:0] windows_q;
+  // phase adds 4.0 or 8.0 in each running cycle and gives up the TREFI in
+  // force for every slot, across rate changes and loads alike. A phase at or
+  // above the TREFI in force earns one slot and restarts from zero.
+  logic        [        WIDE-1:0] step;
+  logic        [        WIDE-1:0] phase;
+  logic        [        WIDE-1:0] phase_next;
+  logic        [        WIDE-1:0] phase_pre_q;
+  logic                           earn_model;
+  logic                           surplus;
+  logic signed [LEDGER_WIDTH-1:0] ledger;
+  logic signed [LEDGER_WIDTH-1:0] ledger_sum;
+  logic signed [LEDGER_WIDTH-1:0] ledger_next;
+  logic signed [LEDGER_WIDTH-1:0] ledger_pre_q;
+  logic        [ FORCE_WIDTH-1:0] force_level_q;
+  rank_state_e                    state_q;
+  logic                           opened;
+  logic                           holding_q;
+  logic        [ TREFI_WIDTH-1:0] in_force_q;
+  logic                           dropped;
+  logic                           dropped_q;
+  logic                           surplus_q;
 
   assign step   = rate_2x ? STEP_2X : STEP_1X;
   assign opened = (state_q == RANK_OPENING) && (state == RANK_ACTIVE);
@@ -198,11 +284,18 @@ module crn_credit_timer_formal
     end else begin
       phase = phase_pre_q;
     end
-    earn_model = running && (phase + step >= WIDE'(trefi));
+    earn_model = running && (phase + step >= WIDE'(in_force));
+    surplus    = running && (phase >= WIDE'(in_force));
     phase_next = phase;
-    if (running) begin
-      phase_next = phase + step - (earn_model ? WIDE'(trefi) : '0);
+    if (surplus) begin
+      phase_next = '0;
+    end else if (running) begin
+      phase_next = phase + step - (earn_model ? WIDE'(in_force) : '0);
     end
+
+    // Only a hold that ends above a lower TREFI leaves the phase at or above
+    // the TREFI in force, until the next running cycle
+    dropped = dropped_q || (holding_q && !holding && (in_force < in_force_q));
 
     if (idle) begin
       ledger = '0;
@@ -211,7 +304,14 @@ module crn_credit_timer_formal
     end else begin
       ledger = ledger_pre_q;
     end
-    ledger_next = ledger + LEDGER_WIDTH'(earn) - LEDGER_WIDTH'(slots);
+    ledger_sum = ledger + LEDGER_WIDTH'(earn) - LEDGER_WIDTH'(slots);
+    if (ledger_sum > OWED_TOP) begin
+      ledger_next = OWED_TOP;
+    end else if (ledger_sum < OWED_BOTTOM) begin
+      ledger_next = OWED_BOTTOM;
+    end else begin
+      ledger_next = ledger_sum;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -219,17 +319,10 @@ module crn_credit_timer_formal
     force_level_q <= force_level;
     phase_pre_q   <= phase_next;
     ledger_pre_q  <= ledger_next;
-    trefi_q       <= trefi;
-    postpone_q    <= postpone_max;
-    pullin_q      <= pullin_max;
-    windows_q     <= windows;
-    if (idle) begin
-      saturated_q <= 1'b0;
-      lowered_q   <= 1'b0;
-    end else begin
-      saturated_q <= saturated_q || (ledger_next > OWED_TOP) || (ledger_next < OWED_BOTTOM);
-      lowered_q   <= lowered_q || (trefi < trefi_q);
-    end
+    holding_q     <= holding;
+    in_force_q    <= in_force;
+    dropped_q     <= dropped && !running && !idle;
+    surplus_q     <= surplus;
   end
 
   // ---------------------------------------------------------------------------
@@ -241,22 +334,38 @@ module crn_credit_timer_formal
 
   always_comb begin
     if (check) begin
-      // Phase conserved across rate and TREFI changes
+      // Phase conserved across rate changes and loads
       a_phase_exact : assert (WIDE'(u_timer.acc_q) == phase);
 
-      // A slot is earned exactly when the phase reaches TREFI
+      // A slot is earned exactly when the phase reaches the TREFI in force
       a_earn_exact : assert (earn == earn_model);
 
-      // At most one slot per cycle: no backlog left behind
-      a_no_backlog : assert (lowered_q || (trefi < trefi_q) || idle || (phase < WIDE'(trefi)));
+      // At most one slot per cycle: no backlog left behind, except by the
+      // end of a hold above a lower TREFI
+      a_no_backlog : assert (idle || dropped || (phase < WIDE'(in_force)));
 
-      // Earned equals issued plus owed
-      a_credit_conserved : assert (saturated_q || (owed == ledger[OWED_WIDTH-1:0]));
+      // That backlog earns one slot and restarts the phase from zero
+      a_surplus_earn : assert (!surplus || earn);
+      a_surplus_restart : assert (!surplus_q || (u_timer.acc_q == '0));
+
+      // The hold of the unit is the hold of the specification
+      a_hold_exact : assert ((u_timer.hold_count_q != '0) == holding);
+
+      // Earned equals issued plus owed, within the register bounds
+      a_credit_conserved : assert (owed == ledger[OWED_WIDTH-1:0]);
+
+      // Helper lemmas for the induction step
+      l_hold_count : assert (u_timer.hold_count_q == hold);
+      l_held : assert (!holding || (u_timer.held_q == held));
+      l_in_force : assert ((state == RANK_DISABLED) || (u_timer.force_q == in_force));
+      l_trefi_legal :
+      assert ((trefi >= TREFI_WIDTH'(TREFI_LOW)) && (!holding || (held >= TREFI_WIDTH'(TREFI_LOW))));
     end
   end
 
-  // Reachability: a slot earned in the cycle after a rate switch, and a
-  // refresh accounted with a slot earned
+  // Reachability: a slot earned in the cycle after a rate switch, a refresh
+  // accounted with a slot earned, a load in a hold that lengthens it and,
+  // where TREFI can change, one that raises it
   logic rate_q;
 
   always_ff @(posedge clk) begin
@@ -268,14 +377,14 @@ module crn_credit_timer_formal
       c_switch_earn : cover (running && earn && (rate_2x != rate_q) && (phase != '0));
       c_refresh_and_earn :
       cover (earn && (slots == (PER_BANK ? 3'd1 : 3'd4)) && (state == RANK_ACTIVE));
+      c_hold_lengthened : cover (running && load && holding && (hold_length > hold_rest));
     end
   end
 
-  // Reachability: TREFI lowered below the phase, free environment only
-  if (!RESPONSIVE) begin : g_free
+  if (!RESPONSIVE || (TREFI_SPAN != 0)) begin : g_cover_raise
     always_comb begin
       if (check) begin
-        c_lowered : cover (running && earn && (phase >= WIDE'(trefi)));
+        c_hold_raised : cover (running && load && holding && (shadow_trefi > in_force));
       end
     end
   end
@@ -283,7 +392,8 @@ module crn_credit_timer_formal
   // ---------------------------------------------------------------------------
   // Responsive environment
   // ---------------------------------------------------------------------------
-  // A configuration held from reset. The rank is refreshed within DEADLINE
+  // Limits held from reset, and loads that change TREFI within TREFI_SPAN
+  // and the windows in any cycle. The rank is refreshed within DEADLINE
   // cycles of turning forced, and no pull-in passes PULLIN_MAX. All-bank
   // refresh without self-refresh by default. With SELF_REFRESH the power
   // manager requests and drops self-refresh freely, and a SETTLING rank with
@@ -304,6 +414,12 @@ module crn_credit_timer_formal
     logic signed [LEDGER_WIDTH-1:0] slots_wide;
     logic        [   SET_WIDTH-1:0] ev_set;
     logic                           ev_oldest;
+    logic                           pressed;
+    logic                           over;
+    logic        [ EARLY_WIDTH-1:0] early_q;
+    logic signed [LEDGER_WIDTH-1:0] early_wide;
+    logic        [     AGE_WIDTH:0] age_limit;
+    logic                           age_past;
 
     always_comb begin
       owed_wide = LEDGER_WIDTH'(owed);
@@ -312,13 +428,19 @@ module crn_credit_timer_formal
       gap_limit  = (AGE_WIDTH + 1)'(postpone_max) * (AGE_WIDTH + 1)'(SLOTS_PER_ROUND)
           + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
       force_age = (AGE_WIDTH + 1)'(force_level) + (AGE_WIDTH + 1)'(SLOTS_PER_ROUND);
+      age_limit = gap_limit + (AGE_WIDTH + 1)'(early_q);
       age_forced = 1'b0;
       age_over = 1'b0;
+      age_past = 1'b0;
       for (int s = 0; s < REFRESH_SETS; s++) begin
         age_forced |= {1'b0, rank_bus.age[0][s]} >= force_age;
         age_over |= {1'b0, rank_bus.age[0][s]} > gap_limit;
+        age_past |= {1'b0, rank_bus.age[0][s]} > age_limit;
       end
+      pressed = (owed_wide >= LEDGER_WIDTH'(force_level)) || age_forced;
+      over = (owed_wide > owed_high) || age_over;
       slots_wide = LEDGER_WIDTH'(slots);
+      early_wide = LEDGER_WIDTH'(early_q);
       settle_work = SELF_REFRESH && (state == RANK_SETTLING) && (owed_wide > 0);
       forced = running && ((owed_wide >= LEDGER_WIDTH'(force_level)) || age_forced || settle_work);
 
@@ -344,16 +466,38 @@ module crn_credit_timer_formal
       end
     end
 
-    logic config_held;
+    // Slots that the end of a hold adds early, each allowed above the limits
+    // until the rank is no longer forced (section 6.2 of the interface
+    // specification)
+    always_ff @(posedge clk) begin
+      if (!rst_n || idle) begin
+        early_q <= '0;
+      end else if (surplus) begin
+        early_q <= (early_q == '1) ? early_q : early_q + 1'b1;
+      end else if (!pressed && !over) begin
+        early_q <= '0;
+      end
+    end
 
-    assign config_held = (trefi == trefi_q) && (postpone_max == postpone_q)
-        && (pullin_max == pullin_q) && (force_level == force_level_q) && (windows == windows_q);
+    logic [ROUNDS_WIDTH-1:0] postpone_prev_q;
+    logic [ROUNDS_WIDTH-1:0] pullin_prev_q;
+    logic [ FORCE_WIDTH-1:0] force_prev_q;
+    logic                    config_held;
+
+    always_ff @(posedge clk) begin
+      postpone_prev_q <= shadow_postpone;
+      pullin_prev_q   <= shadow_pullin;
+      force_prev_q    <= shadow_force;
+    end
+
+    assign config_held = (shadow_postpone == postpone_prev_q) && (shadow_pullin == pullin_prev_q)
+        && (shadow_force == force_prev_q);
 
     always_comb begin
       m_enabled : assume (rank_en && (SELF_REFRESH || !sr_req));
       m_pullin_limit : assume (!ev_mine || (owed_wide - slots_wide >= owed_low));
       m_deadline : assume (wait_q < WAIT_WIDTH'(DEADLINE));
-      m_trefi_small : assume (trefi <= TREFI_WIDTH'(TREFI_LOW + TREFI_SPAN));
+      m_trefi_small : assume (shadow_trefi <= TREFI_WIDTH'(TREFI_LOW + TREFI_SPAN));
       if (SELF_REFRESH) begin
         m_round_empty : assume (round_done == '0);
       end
@@ -371,14 +515,26 @@ module crn_credit_timer_formal
 
     always_comb begin
       if (check) begin
-        a_owed_upper : assert (owed_wide <= owed_high);
+        l_trefi_small :
+        assert ((trefi <= TREFI_WIDTH'(TREFI_LOW + TREFI_SPAN))
+                                && (held <= TREFI_WIDTH'(TREFI_LOW + TREFI_SPAN)));
+        a_owed_upper : assert (owed_wide <= owed_high + early_wide);
         a_owed_lower : assert (owed_wide >= owed_low);
-        a_age_gap : assert (!age_over);
-        a_no_late : assert (!err_bus.late_refresh[0]);
+        a_age_gap : assert (!age_past);
+        a_no_late : assert (!err_bus.late_refresh[0] || (early_q != '0));
         // Reachability: postponed, fully pulled in, refreshed at the deadline
         c_postponed : cover (owed_wide > LEDGER_WIDTH'(force_level));
         c_pulled_in : cover (owed_wide == owed_low);
         c_deadline_refresh : cover (wait_q == WAIT_WIDTH'(DEADLINE - 1));
+      end
+    end
+
+    // Reachability: a forced rank that loads a lower TREFI
+    if (TREFI_SPAN != 0) begin : g_cover_trefi
+      always_comb begin
+        if (check) begin
+          c_load_lower : cover (forced && load && (shadow_trefi < in_force));
+        end
       end
     end
 

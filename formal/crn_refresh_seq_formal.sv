@@ -54,6 +54,8 @@ module crn_refresh_seq_formal
   end
 
   assign cfg_bus.rank_en      = 4'b0001;
+  assign cfg_bus.load         = '0;
+  assign cfg_bus.shadow_trefi = '0;
   assign rank_bus.earn        = {{(NUM_RANKS - 1) {1'b0}}, earn};
   assign rank_bus.window_open = '0;
   assign cand_bus.held        = '0;

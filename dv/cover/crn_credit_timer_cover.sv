@@ -19,7 +19,13 @@ module crn_credit_timer_cover
     input logic signed [OWED_WIDTH-1:0]   owed_next,
     input logic        [FORCE_WIDTH-1:0]  force_level,
     input logic        [TREFI_WIDTH-1:0]  trefi,
-    input logic        [ AGE_WIDTH-1:0]   age_q      [REFRESH_SETS]
+    input logic        [ AGE_WIDTH-1:0]   age_q      [REFRESH_SETS],
+    input logic                           load,
+    input logic                           cleared_next,
+    input logic                           holding,
+    input logic                           lengthens,
+    input logic        [TREFI_WIDTH-1:0]  shadow_trefi,
+    input logic                           surplus
 );
 
   default clocking cb @(posedge clk);
@@ -116,22 +122,41 @@ module crn_credit_timer_cover
   c_rv4_age_forced :
   cover property (state_q == RANK_ACTIVE && age_forced && ((OWED_WIDTH + 1)'(owed_q) < level));
 
+  // ---------------------------------------------------------------------------
+  // Hold of the TREFI in force
+  // ---------------------------------------------------------------------------
+  c_hold_lengthened :
+  cover property (load && !cleared_next && holding && lengthens);
+
+  c_hold_raised :
+  cover property (load && !cleared_next && holding && (shadow_trefi > trefi));
+
+  // The accumulator left above a lower TREFI earns once and restarts
+  c_hold_surplus :
+  cover property (earn && surplus);
+
 endmodule
 
 bind crn_credit_timer crn_credit_timer_cover u_crn_credit_timer_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .state_q    (state_q),
-    .state_next (state_next),
-    .enabled    (enabled),
-    .rate_2x    (rate_2x),
-    .sr_req     (sr_req),
-    .sr_ack     (sr_ack_q),
-    .earn       (earn),
-    .reentry_ok (reentry_ok),
-    .owed_q     (owed_q),
-    .owed_next  (owed_next),
-    .force_level(force_level),
-    .trefi      (trefi),
-    .age_q      (age_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state_q     (state_q),
+    .state_next  (state_next),
+    .enabled     (enabled),
+    .rate_2x     (rate_2x),
+    .sr_req      (sr_req),
+    .sr_ack      (sr_ack_q),
+    .earn        (earn),
+    .reentry_ok  (reentry_ok),
+    .owed_q      (owed_q),
+    .owed_next   (owed_next),
+    .force_level (force_level),
+    .trefi       (trefi),
+    .age_q       (age_q),
+    .load        (cfg.load[RANK]),
+    .cleared_next(cleared_next),
+    .holding     (holding),
+    .lengthens   (hold_length > hold_left),
+    .shadow_trefi(cfg.shadow_trefi),
+    .surplus     (surplus)
 );

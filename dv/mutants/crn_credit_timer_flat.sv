@@ -14,8 +14,10 @@ module crn_credit_timer_flat
     output logic sr_ack,
 
     // Configuration
-    input cfg_t                 cfg_active,
-    input logic [NUM_RANKS-1:0] rank_en,
+    input cfg_t                   cfg_active,
+    input logic [  NUM_RANKS-1:0] load,
+    input logic [  NUM_RANKS-1:0] rank_en,
+    input logic [TREFI_WIDTH-1:0] shadow_trefi,
 
     // Arbiter, sequencer and guard
     input logic                                   ev_valid,
@@ -51,7 +53,9 @@ module crn_credit_timer_flat
     end
   end
 
+  assign cfg_bus.load         = load;
   assign cfg_bus.rank_en      = rank_en;
+  assign cfg_bus.shadow_trefi = shadow_trefi;
   assign issue_bus.hs         = 1'b0;
   assign issue_bus.ev_valid   = ev_valid;
   assign issue_bus.ev_cmd     = ev_cmd;

@@ -67,6 +67,8 @@ module crn_refresh_seq_flat
   end
 
   assign cfg_bus.rank_en      = '1;
+  assign cfg_bus.load         = '0;
+  assign cfg_bus.shadow_trefi = '0;
   assign rank_bus.earn        = earn;
   assign rank_bus.window_open = window_open;
   assign issue_bus.hs         = 1'b0;

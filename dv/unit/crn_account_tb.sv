@@ -224,6 +224,9 @@ module crn_account_tb;
     end
     cfg_bus.rank_en           = '0;
     cfg_bus.shadow_mmt        = shadow_mmt;
+    // The load strobe and the shadow TREFI are read by the credit timer only
+    cfg_bus.load              = '0;
+    cfg_bus.shadow_trefi      = CFG_RESET.trefi;
     rank_bus.earn             = '0;
     rank_bus.round_done       = '0;
     rank_bus.forced           = '0;

@@ -1294,6 +1294,9 @@ module crn_arbiter_tb;
     end
     cfg_bus.rank_en = '1;
     cfg_bus.commit_wanted = '0;
+    // The load strobe and the shadow TREFI are read by the credit timer only
+    cfg_bus.load         = '0;
+    cfg_bus.shadow_trefi = CFG_RESET.trefi;
     /* verilator unroll_disable */
     for (int r = 0; r < NUM_RANKS; r++) begin
       cfg_t c;

@@ -393,6 +393,9 @@ module crn_guard_tb;
 
     randomize_cfg();
     cfg_bus.rank_en = '1;
+    // The load strobe and the shadow TREFI are read by the credit timer only
+    cfg_bus.load         = '0;
+    cfg_bus.shadow_trefi = CFG_RESET.trefi;
     for (int r = 0; r < NUM_RANKS; r++) begin
       rank_bus.state[r] = RANK_ACTIVE;
       rank_bus.owed[r]  = '0;

@@ -88,6 +88,9 @@ module crn_refresh_tb;
   bit                             m_from_dis   [NUM_RANKS];
   bit                             m_sr_ack     [NUM_RANKS];
   longint                         m_phase      [NUM_RANKS];
+  int                             m_hold_left  [NUM_RANKS];
+  int                             m_held       [NUM_RANKS];
+  int                             m_early      [NUM_RANKS];
   int                             m_owed       [NUM_RANKS];
   int                             m_age        [NUM_RANKS] [REFRESH_SETS];
   int                             m_since      [NUM_RANKS];
@@ -104,6 +107,12 @@ module crn_refresh_tb;
   longint                         earned_total [NUM_RANKS];
   longint                         issued_total [NUM_RANKS];
   int                             late_count   [NUM_RANKS];
+  int                             late_early   [NUM_RANKS];
+  int                             hold_loads;
+  int                             hold_longer;
+  int                             hold_kept;
+  int                             hold_raises;
+  int                             hold_surplus;
   int                             sr_entries   [NUM_RANKS];
   int                             sr_aborts    [NUM_RANKS];
   int                             forced_seen;
@@ -146,10 +155,13 @@ module crn_refresh_tb;
   int       sr_left       [NUM_RANKS];
   int       en_left       [NUM_RANKS];
   bit       floor_commit  [NUM_RANKS];
+  bit       floor_load    [NUM_RANKS];
   bit       floor_event   [NUM_RANKS];
   int       floor_commits;
   int       floor_falls   [NUM_RANKS];
   int       floor_owed    [NUM_RANKS];
+  bit       commit_load   [NUM_RANKS];
+  cfg_t     commit_cfg    [NUM_RANKS];
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -244,6 +256,9 @@ module crn_refresh_tb;
       m_from_dis[r]  = 1'b0;
       m_sr_ack[r]    = 1'b0;
       m_phase[r]     = 0;
+      m_hold_left[r] = 0;
+      m_held[r]      = 0;
+      m_early[r]     = 0;
       m_owed[r]      = 0;
       m_since[r]     = 0;
       m_round[r]     = '0;
@@ -271,6 +286,20 @@ module crn_refresh_tb;
   // ---------------------------------------------------------------------------
   // Reference model: expected candidate of the current cycle
   // ---------------------------------------------------------------------------
+  // TREFI in force: the largest TREFI replaced by a load since the hold
+  // began, while above the active one (section 6.1)
+  function automatic int in_force(input int r, input cfg_t c);
+    return ((m_hold_left[r] > 0) && (m_held[r] > int'(c.trefi))) ? m_held[r] : int'(c.trefi);
+  endfunction
+
+  function automatic bit model_pressed(input int r);
+    bit pressed = (m_owed[r] >= int'(cfg_now[r].force_level));
+    for (int s = 0; s < REFRESH_SETS; s++) begin
+      if (m_age[r][s] >= int'(cfg_now[r].force_level) + SLOTS_PER_ROUND) pressed = 1'b1;
+    end
+    return pressed;
+  endfunction
+
   function automatic bit model_over(input int r);
     bit over = (m_owed[r] > SLOTS_PER_ROUND * int'(cfg_now[r].postpone_max));
     for (int s = 0; s < REFRESH_SETS; s++) begin
@@ -437,6 +466,7 @@ module crn_refresh_tb;
         m_lock_set[r] = lowest_set(banks);
       end
       if (err_bus.late_refresh[r]) late_count[r]++;
+      if (err_bus.late_refresh[r] && (m_early[r] > 0)) late_early[r]++;
     end
   endtask
 
@@ -449,6 +479,11 @@ module crn_refresh_tb;
       rank_state_e                    next;
       bit                             running;
       longint                         phase_next;
+      int                             force_now;
+      int                             hold_rest;
+      bit                             surplus;
+      bit                             pressed_now;
+      bit                             over_now;
       bit                             earn;
       bit                             ev_mine;
       int                             ev_slots;
@@ -459,8 +494,13 @@ module crn_refresh_tb;
 
       running    = (m_state[r] == RANK_ACTIVE) || (m_state[r] == RANK_SETTLING);
       step       = running ? (rate_2x[r] ? STEP_2X : STEP_1X) : 0;
-      phase_next = m_phase[r] + longint'(step);
-      earn       = running && ((phase_next / longint'(c.trefi)) > (m_phase[r] / longint'(c.trefi)));
+      force_now  = in_force(r, c);
+      surplus    = running && (m_phase[r] >= longint'(force_now));
+      earn       = running && (m_phase[r] + longint'(step) >= longint'(force_now));
+      if (surplus) phase_next = 0;
+      else if (earn) phase_next = m_phase[r] + longint'(step) - longint'(force_now);
+      else phase_next = m_phase[r] + longint'(step);
+      if (surplus) hold_surplus++;
 
       ev_mine    = issue_bus.ev_valid && (int'(issue_bus.ev_rank) == r);
       ev_slots   = ev_mine ? int'(refresh_slots(issue_bus.ev_cmd)) : 0;
@@ -535,6 +575,8 @@ module crn_refresh_tb;
 
       // Credit
       m_over_q[r] = model_over(r);
+      over_now    = m_over_q[r];
+      pressed_now = model_pressed(r);
       if ((next == RANK_DISABLED) || (next == RANK_OPENING)) begin
         m_phase[r] = 0;
         m_owed[r]  = 0;
@@ -556,6 +598,27 @@ module crn_refresh_tb;
         if ((next == RANK_ACTIVE) && (m_state[r] == RANK_SELF_REFRESH)) m_since[r] = 0;
         else if (m_since[r] + ev_slots >= SLOTS_PER_ROUND) m_since[r] = SLOTS_PER_ROUND;
         else m_since[r] += ev_slots;
+      end
+
+      // Slots that an end of a hold adds early, while the rank is forced
+      if ((next == RANK_DISABLED) || (next == RANK_OPENING)) m_early[r] = 0;
+      else if (surplus) m_early[r]++;
+      else if (!pressed_now && !over_now) m_early[r] = 0;
+
+      // Hold: W + 384 cycles from the cycle after a load, or the later end
+      hold_rest = (m_hold_left[r] > 0) ? m_hold_left[r] - 1 : 0;
+      if ((next == RANK_DISABLED) || (next == RANK_OPENING)) begin
+        m_hold_left[r] = 0;
+      end else if (cfg_bus.load[r]) begin
+        if ((m_hold_left[r] > 0) && (open_length(c) + URGENT_BUDGET > hold_rest)) hold_longer++;
+        if ((m_hold_left[r] > 0) && (open_length(c) + URGENT_BUDGET < hold_rest)) hold_kept++;
+        if ((m_hold_left[r] > 0) && (int'(cfg_bus.shadow_trefi) > int'(c.trefi))) hold_raises++;
+        hold_loads++;
+        m_held[r]      = force_now;
+        m_hold_left[r] = (open_length(c) + URGENT_BUDGET > hold_rest) ? open_length(c) + URGENT_BUDGET
+                                                                       : hold_rest;
+      end else begin
+        m_hold_left[r] = hold_rest;
       end
 
       m_sr_ack[r] = (next == RANK_DISABLED) ? sr_req[r] : (next == RANK_SELF_REFRESH);
@@ -675,16 +738,22 @@ module crn_refresh_tb;
     for (int r = 0; r < NUM_RANKS; r++) begin
       if ((en_left[r] > 0) && (--en_left[r] == 0)) cfg_bus.rank_en[r] = 1'b1;
 
-      // The set loads at the end of a cycle at a round boundary with nothing
-      // of the rank at the port or in its issue event, and the units see it
-      // from this cycle. The model takes it for this cycle's candidate too.
-      if (!floor_commit[r] && (m_state[r] == RANK_ACTIVE) && (m_owed[r] <= -10)
-          && (m_round[r] == '0) && !(oreg.valid && (oreg.rank == r)) && !floor_event[r]
-          && !(ev_next_valid && (ev_next.rank == r))) begin
+      // The set loads at a round boundary with nothing of the rank at the
+      // port or in its issue event, as the register unit's load strobe
+      // shows, and the units see it from the next cycle. The model takes it
+      // for that cycle's candidate too.
+      if (floor_load[r]) begin
         cfg_bus.active[r] = floor_lowered_cfg(r);
         cfg_prev[r]       = cfg_bus.active[r];
+        floor_load[r]     = 1'b0;
         floor_commit[r]   = 1'b1;
         floor_commits++;
+      end else if (!floor_commit[r] && (m_state[r] == RANK_ACTIVE) && (m_owed[r] <= -10)
+          && (m_round[r] == '0) && !(oreg.valid && (oreg.rank == r)) && !floor_event[r]
+          && !(ev_next_valid && (ev_next.rank == r))) begin
+        cfg_bus.load[r]      = 1'b1;
+        cfg_bus.shadow_trefi = floor_lowered_cfg(r).trefi;
+        floor_load[r]        = 1'b1;
       end
       if (floor_commit[r] && (m_owed[r] < -SLOTS_PER_ROUND * int'(cfg_bus.active[r].pullin_max))
           && (m_owed[r] < floor_owed[r])) begin
@@ -695,11 +764,49 @@ module crn_refresh_tb;
     end
   endtask
 
+  // A commit of a new TREFI and new windows to one rank at a time, loaded at
+  // the rank's boundary as the register unit loads it, and seen by the
+  // units from the next cycle. The limits and the mode are kept.
+  task automatic commit_step();
+    bit loaded = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (commit_load[r]) begin
+        cfg_bus.active[r] = commit_cfg[r];
+        cfg_prev[r]       = commit_cfg[r];
+        commit_load[r]    = 1'b0;
+      end
+    end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      bit boundary;
+      boundary = (m_state[r] == RANK_SELF_REFRESH)
+              || ((m_round[r] == '0) && !(oreg.valid && (oreg.rank == r))
+                  && !(ev_next_valid && (ev_next.rank == r)));
+      if (!loaded && (m_state[r] != RANK_DISABLED) && boundary && (urand(0, 1499) == 0)) begin
+        commit_cfg[r]         = cfg_bus.active[r];
+        commit_cfg[r].trefi   = TREFI_WIDTH'(urand(1000 << FRAC_BITS, 4000 << FRAC_BITS));
+        commit_cfg[r].trfc_ab = WINDOW_WIDTH'(urand(2, 40));
+        commit_cfg[r].trfc_sb = WINDOW_WIDTH'(urand(2, 40));
+        commit_cfg[r].trfm_ab = WINDOW_WIDTH'(urand(2, 40));
+        commit_cfg[r].trfm_sb = WINDOW_WIDTH'(urand(2, 40));
+        commit_cfg[r].tvrr    = WINDOW_WIDTH'(urand(2, 40));
+        // The RFM and VRR windows, which this bench never opens, spread the
+        // hold length over its whole range
+        if (urand(0, 1) == 0) commit_cfg[r].tvrr = WINDOW_WIDTH'(urand(2, 1023));
+        cfg_bus.load[r]       = 1'b1;
+        cfg_bus.shadow_trefi  = commit_cfg[r].trefi;
+        commit_load[r]        = 1'b1;
+        loaded                = 1'b1;
+      end
+    end
+  endtask
+
   task automatic stimulus_step();
+    cfg_bus.load = '0;
     if (floor_test) begin
       floor_step();
       return;
     end
+    if (!pullin_zero) commit_step();
     for (int r = 0; r < NUM_RANKS; r++) begin
       // Rate
       if (urand(0, 299) == 0) rate_2x[r] = !rate_2x[r];
@@ -735,12 +842,15 @@ module crn_refresh_tb;
       if (en_left[r] > 0) begin
         en_left[r]--;
         if (en_left[r] == 0) cfg_bus.rank_en[r] = 1'b1;
-      end else if (cfg_bus.rank_en[r] && (urand(0, 59999) == 0)) begin
+      end else if (cfg_bus.rank_en[r] && (urand(0, (m_hold_left[r] > 0) ? 1999 : 59999) == 0)) begin
         cfg_bus.rank_en[r] = 1'b0;
         en_left[r]         = urand(20, 600);
       end
+      // A DISABLED rank follows the shadow set, and takes its TREFI in the
+      // cycle after the shadow shows it
       if ((m_state[r] == RANK_DISABLED) && !cfg_bus.rank_en[r] && (urand(0, 49) == 0)) begin
-        cfg_bus.active[r] = random_cfg();
+        cfg_bus.active[r]    = random_cfg();
+        cfg_bus.shadow_trefi = cfg_bus.active[r].trefi;
       end
 
       // Pending banks
@@ -774,13 +884,16 @@ module crn_refresh_tb;
   // ---------------------------------------------------------------------------
   task automatic apply_reset(input int length);
     rst_n = 1'b0;
+    cfg_bus.load = '0;
     model_reset();
     for (int r = 0; r < NUM_RANKS; r++) begin
       cfg_bus.rank_en[r] = 1'b0;
+      commit_load[r]     = 1'b0;
       en_left[r]         = urand(1, 200);
       if (floor_test) begin
         cfg_bus.active[r] = floor_start_cfg(r);
         floor_commit[r]   = 1'b0;
+        floor_load[r]     = 1'b0;
       end
     end
     drive_port();
@@ -821,13 +934,21 @@ module crn_refresh_tb;
     stall_start   = cycles / 4;
     rate_2x       = floor_test ? '1 : '0;
     floor_commits = 0;
+    hold_loads    = 0;
+    hold_longer   = 0;
+    hold_kept     = 0;
+    hold_raises   = 0;
+    hold_surplus  = 0;
     sr_req        = '0;
     pending       = '0;
+    cfg_bus.load  = '0;
+    cfg_bus.shadow_trefi = CFG_RESET.trefi;
     pending_prev  = '0;
     for (int r = 0; r < NUM_RANKS; r++) begin
       cfg_bus.active[r]  = floor_test ? floor_start_cfg(r) : random_cfg();
       cfg_bus.rank_en[r] = 1'b0;
       floor_commit[r]    = 1'b0;
+      floor_load[r]      = 1'b0;
       floor_event[r]     = 1'b0;
       floor_falls[r]     = 0;
       floor_owed[r]      = 0;
@@ -836,6 +957,8 @@ module crn_refresh_tb;
       earned_total[r]    = 0;
       issued_total[r]    = 0;
       late_count[r]      = 0;
+      late_early[r]      = 0;
+      commit_load[r]     = 1'b0;
       sr_entries[r]      = 0;
       sr_aborts[r]       = 0;
     end
@@ -854,6 +977,7 @@ module crn_refresh_tb;
       check_cycle();
       model_step();
       scheduler_step();
+      issue_bus.hs = hs;
       pending_prev = pending;
       for (int r = 0; r < NUM_RANKS; r++) cfg_prev[r] = cfg_now[r];
 
@@ -870,6 +994,8 @@ module crn_refresh_tb;
     $display("REFab %0d, REFsb %0d, forced cycles %0d, pull-in cycles %0d", refab_seen, refsb_seen,
              forced_seen, pullin_seen);
     $display("per-bank start REFab %0d, postponed due cycles %0d", start_pb_seen, postponed_seen);
+    $display("loads %0d, in a hold %0d lengthen it, %0d keep its end, %0d raise TREFI; %0d surplus slots",
+             hold_loads, hold_longer, hold_kept, hold_raises, hold_surplus);
 
     // Coverage of the run itself
     checks++;
@@ -879,6 +1005,11 @@ module crn_refresh_tb;
     checks++;
     if (!pullin_zero && !floor_test && ((start_pb_seen == 0) || (postponed_seen == 0))) begin
       fail("run did not reach a per-bank start REFab and a postponed due REFsb");
+    end
+    checks++;
+    if (!pullin_zero && !floor_test && ((hold_longer == 0) || (hold_kept == 0)
+                                        || (hold_raises == 0) || (hold_surplus == 0))) begin
+      fail("run did not reach a hold lengthened and one kept by a load, a raise in a hold and a surplus slot");
     end
 
     // A commit of each rank before and after the reset, and a fall below the
@@ -899,8 +1030,11 @@ module crn_refresh_tb;
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
       checks++;
-      if (stall_test ? (late_count[r] == 0) : (late_count[r] != 0)) begin
-        fail($sformatf("rank %0d: %0d late refresh pulses", r, late_count[r]));
+      // Without a stall only the slot that an end of a hold adds early can
+      // raise LATE_REFRESH (section 6.2)
+      if (stall_test ? (late_count[r] == 0) : (late_count[r] != late_early[r])) begin
+        fail($sformatf("rank %0d: %0d late refresh pulses, %0d after an early slot", r,
+                       late_count[r], late_early[r]));
       end
     end
 

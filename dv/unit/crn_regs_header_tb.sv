@@ -238,6 +238,29 @@ module crn_regs_header_tb;
     end
   endtask
 
+  // Commit load strobes per rank. A DISABLED rank follows the shadow set and
+  // never loads (section 8.1).
+  int load_count[NUM_RANKS];
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (rst_n && (cfg_bus.load[r] === 1'b1)) begin
+        load_count[r]++;
+        if (rank_bus.state[r] == RANK_DISABLED) begin
+          fail($sformatf("load strobe of DISABLED rank %0d", r));
+        end
+      end
+    end
+  end
+
+  task automatic expect_loads(string tag, int r0, int r1, int r2, int r3);
+    int want[NUM_RANKS] = '{r0, r1, r2, r3};
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      expect_eq($sformatf("%s: loads of rank %0d", tag, r), longint'(load_count[r]),
+                longint'(want[r]));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
@@ -1099,6 +1122,8 @@ module crn_regs_header_tb;
     write_expect("TREFI", 32'h000F_0000, 4'b1111, 1'b1);
     write_expect("RAA_TH", 32'h0100_0020, 4'b1111, 1'b1);
     new_cfg = expected_cfg();
+    expect_eq("shadow TREFI", longint'(cfg_bus.shadow_trefi), longint'(new_cfg.trefi));
+    load_count = '{default: 0};
 
     // Commit bit without its strobe is no commit
     write_expect("CTRL", 32'h0000_0001, 4'b1110, 1'b1);
@@ -1107,6 +1132,7 @@ module crn_regs_header_tb;
     write_expect("CTRL", 32'h0000_0001, 4'b1111, 1'b1);
     model_pending = 4'b0001;
     expect_eq("pending after commit", longint'(dut.pending_q), 1);
+    expect_loads("commit", 0, 1, 0, 1);
     if (cfg_bus.active[0] !== old_cfg) fail("rank 0 loaded mid-round");
     if (cfg_bus.active[1] !== new_cfg) fail("rank 1 in self-refresh did not load");
     if (cfg_bus.active[2] !== new_cfg) fail("disabled rank 2 does not follow the shadow set");
@@ -1155,6 +1181,7 @@ module crn_regs_header_tb;
     issue_bus.req_valid = 1'b0;
     if (dut.pending_q[0] !== 1'b0) fail("idle rank 0 did not load");
     if (cfg_bus.active[0] !== new_cfg) fail("rank 0 active not the shadow set");
+    expect_loads("rank 0 at its boundary", 1, 1, 0, 1);
     model_pending = '0;
     read_expect("CTRL");
     read_expect("RANK_STATUS0");
@@ -1176,6 +1203,7 @@ module crn_regs_header_tb;
     model_pending = '0;
     read_expect("CTRL");
     check_active("disabled while pending", 0);
+    expect_loads("disabled while pending", 1, 2, 0, 2);
 
     // Opening and settling ranks take part in the commit
     rank_bus.state[0]      = RANK_OPENING;
@@ -1193,6 +1221,7 @@ module crn_regs_header_tb;
     model_pending = '0;
     read_expect("CTRL");
     check_active("settling rank loads at its boundary", 3);
+    expect_loads("opening and settling", 2, 3, 0, 3);
 
     idle_buses();
     reset_dut(2);

@@ -83,6 +83,10 @@ module crn_tracker_tb;
     assign rank_bus.state[r] = state_q[r];
   end
 
+  // The load strobe and the shadow TREFI are read by the credit timer only
+  assign cfg_bus.load         = '0;
+  assign cfg_bus.shadow_trefi = CFG_RESET.trefi;
+
   // Largest T, R and G since the table was emptied, limit of a deferred period
   int m_period_max[NUM_RANKS];
   int m_radius_max[NUM_RANKS];
