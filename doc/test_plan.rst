@@ -88,8 +88,9 @@ rep_credit_rule (T)       writes on both sides of every edge of the         PSLV
                           refresh rule                                      with a read-back after each (8.3)
 rep_req_reset_gate (T)    ``rst_n`` falls while a request waits and         ``req_valid`` low in every cycle with ``rst_n``
                           ``req_ready`` is high                             low (3.2)
-rep_commit_trefi_low      a commit lowering TREFI below two ranks'          one slot a cycle until each accumulator is below,
-                          accumulators                                      OWED against the model (6.1)
+rep_commit_trefi_low      a commit lowering TREFI below two ranks'          the old TREFI in force through *L* + *H*, one slot
+                          accumulators                                      and the restart in *L* + *H* + 1, OWED against the
+                                                                            model on both sides of it, no slot lost (6.1)
 rep_commit_mode_forced    a commit to all-bank mode loading while a         the load taken, the forced refresh a REFab (6.7,
                           per-bank rank is forced                           8.1)
 rep_commit_pullin_low     a commit lowering PULLIN_MAX while the balance    no error, the balance never falls below where it
@@ -109,14 +110,43 @@ rep_age_floor_hold (T)    a per-bank rank ends a round at -2 with ages 5,   no r
 rep_age_floor_gap (T)     an all-bank rank at -16 with ages 0 loads         a REFab below the floor only at an age of 8, the
                           POSTPONE_MAX 2, PULLIN_MAX 1, FORCE_LEVEL 1       balance below -4 with no error, every age within
                                                                             12 (6.2, 6.3)
-credit_trefi_drop (T)     four all-bank ranks with accumulators near TREFI  85 slots one a cycle, OWED against the model,
-                          0xFFFFFF load TREFI 0x030400, urgent requests     LATE_REFRESH, ranks back within limits, ages above
-                          taken in their 48th cycle                         63 (6.1, 6.2)
-credit_trefi_drop_pb (T)  the same in per-bank mode, to 0x0C1000            21 slots one a cycle, each forced REFsb on the
-                                                                            open set of the largest age (6.1, 6.4)
-credit_trefi_drop_mode    per-bank ages 2, 3, 0, 1, to all-bank mode at     with ages above 63 each forced REFsb on the open
-(T)                       0x030400, back to per-bank mode after 68          set of the largest age (6.4)
-                          catch-up slots
+credit_trefi_drop (T)     four all-bank ranks with accumulators near TREFI  the near slot earned at the old TREFI, one slot in
+                          0xFFFFFF load TREFI 0x030400, urgent requests     *L* + *H* + 1 on every rank, OWED against the
+                          taken in their 48th cycle                         model on both sides of it, balance and ages within
+                                                                            their limits, no error, no slot lost (6.1, 6.2)
+credit_trefi_drop_pb (T)  the same in per-bank mode, to 0x0C1000            the same, with no slot at the end of the hold (the
+                                                                            accumulator is below 0x0C1000 there), each forced
+                                                                            REFsb on the open set of the largest age (6.1,
+                                                                            6.4)
+credit_trefi_drop_mode    per-bank ages 2, 3, 0, 1, to all-bank mode at     the hold ending at the second load's end with
+(T)                       0x030400, back to per-bank mode at 0x0C1000       0xFFFFFF in force, one slot then, OWED on both
+                          inside the hold of the first load                 sides of it, each forced REFsb on the open set of
+                                                                            the largest age, no error (6.1, 6.4)
+rep_trefi_round_trip (T)  one all-bank rank at 2x, every bank pending, set  no slot earned early, OWED against the model
+                          R (TREFI 0xFFFFFF, TRFC_AB 1,023) from the        inside each hold and on both sides of its end,
+                          start, set D (windows of 2 and 8, TREFI 784.0)    balance and ages within their limits, no slot
+                          committed three times, each inside the window of  lost, no error (6.1, 6.2, 8.3)
+                          a REFab under R, first with the due REFab taken
+                          at the commit and the accumulator 56 cycles
+                          short of its slot, then right after a forced
+                          REFab, R committed back 100 cycles after each
+                          load, urgent requests taken in their 48th cycle
+rep_trefi_round_trip_pb   one per-bank rank at 2x, every bank pending, set  one slot with a restart at the end of each hold,
+(T)                       R (TREFI 0xFFFFFF, TRFC_SB 1,023) and set D       OWED against the model on both sides of it,
+                          (TREFI 3,088.0) committed in turn six times, D    balance and ages within their limits, no slot
+                          inside the window of the REFsb that ends a        lost, no error (6.1, 6.2, 8.3)
+                          round, that REFsb taken with ready high
+credit_commit_storm (T)   four ranks for 300,000 cycles, random legal sets  OWED against the model, no slot lost, each balance
+                          of both modes committed after refresh handshakes  at most 4 * POSTPONE_MAX + 8 and each age at most
+                          and inside long windows, light traffic, random    4 * POSTPONE_MAX + 12, a hard limit passed only
+                          rates, pending masks and self-refresh, urgent     after the slot of a hold's end (6.1, 6.2)
+                          requests taken late, seeds 1 and 2
+credit_clamp_urgent_late  four all-bank ranks at 2x, windows of 2 cycles,   URGENT_LATE and LATE_REFRESH with their captures,
+(T)                       TREFI 772.0 (the rule's least), every bank        balance and ages at 127 in the cycles that the
+                          pending, no request taken, the urgent ones        accumulator gives, OWED 0x7F over APB while slots
+                          included, until every rank has lost 8 slots at    are lost, slots lost only at 127, the ranks back
+                          127, then requests taken again                    within their limits, OWED against the model
+                                                                            (6.2, 9)
 ========================  ================================================  ==================================================
 
 2. Coverage
@@ -219,6 +249,17 @@ Cover point                       Event                                         
 ================================  ==================================================================  ========================
 c_l4_start_refab_pb               start REFab of a per-bank rank counted after a conservative start   per_bank_reads
 c_pb_due_postponed                due REFsb held back below DUE_LEVEL, every open set pending         per_bank_reads
+================================  ==================================================================  ========================
+
+The hold of a commit load (interface specification, section 6.1) has the
+following points.
+
+================================  ==================================================================  ========================
+Cover point                       Event                                                               Test
+================================  ==================================================================  ========================
+c_hold_lengthened                 load during a hold that moves the hold's end later                  credit_commit_storm
+c_hold_raised                     load during a hold that raises TREFI                                credit_commit_storm
+c_hold_surplus                    accumulator left above a lower TREFI earns once and restarts        rep_trefi_round_trip_pb
 ================================  ==================================================================  ========================
 
 3.3 Rank states
@@ -416,5 +457,6 @@ the else arm of the tracker-build RFM threshold select in the accounting unit,
 which the base build takes.
 
 The exclusions are the zero-length OPENING arm, the saturation of the balance
-at 127 and -128 and of a set's age at 63 in the credit timer, and the RAM
-wrapper in the tracker build, whose macro branch holds no process.
+at -128 in the credit timer, and the RAM wrapper in the tracker build, whose
+macro branch holds no process. The saturation at 127 of the balance and of
+each age is reached by credit_clamp_urgent_late.

@@ -103,6 +103,24 @@ module crn_tb_model
   int          active_since    [     RANKS];
   int          m_earned        [     RANKS];
 
+  // Commit hold (section 6.1): cycles left, the largest TREFI replaced since
+  // the hold began, and the slots earned by an accumulator that restarts
+  // from zero at the end of a hold
+  int          hold_left       [     RANKS];
+  int          hold_trefi      [     RANKS];
+  int          restarts        [     RANKS];
+  int          last_restart    [     RANKS];
+  int          holds           [     RANKS];
+
+  // A slot of a restart may take a rank one slot past its limits until the
+  // rank is back within them and no longer forced (section 6.2)
+  bit          hold_slack      [     RANKS];
+
+  // Slots the balance lost (positive) or kept (negative) at the bounds of
+  // its register, and slots that a set's age lost at its bound
+  int          sat_lost        [     RANKS];
+  int          age_sat         [     RANKS];
+
   // ---------------------------------------------------------------------------
   // Activation accounting
   // ---------------------------------------------------------------------------
@@ -146,8 +164,29 @@ module crn_tb_model
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+  localparam int URGENT_BUDGET = 2 * RANKS * URGENT_MAX;
+  localparam int OWED_MIN = -128;
+  localparam int OWED_MAX = 127;
+  localparam int AGE_MAX = 127;
+
   function automatic bit credit_state(input int st);
     return (st == S_ACTIVE) || (st == S_SETTLING);
+  endfunction
+
+  // TREFI the accumulator is compared with in this cycle (section 6.1)
+  function automatic int trefi_in_force(input int r);
+    if ((hold_left[r] > 0) && (hold_trefi[r] > active[r].trefi)) return hold_trefi[r];
+    return active[r].trefi;
+  endfunction
+
+  function automatic int owed_clamp(input int v);
+    if (v > OWED_MAX) return OWED_MAX;
+    if (v < OWED_MIN) return OWED_MIN;
+    return v;
+  endfunction
+
+  function automatic int age_step(input int a, input bit e);
+    return (a + int'(e) > AGE_MAX) ? AGE_MAX : a + int'(e);
   endfunction
 
   function automatic int max_age_of(input int r);
@@ -233,6 +272,14 @@ module crn_tb_model
       start_hs[r]     = -100;
       commit_load[r]  = -100;
       pull_floor[r]   = -4 * cfg_reset().pullin_max;
+      hold_left[r]    = 0;
+      hold_trefi[r]   = 0;
+      restarts[r]     = 0;
+      last_restart[r] = -100;
+      holds[r]        = 0;
+      hold_slack[r]   = 1'b0;
+      sat_lost[r]     = 0;
+      age_sat[r]      = 0;
     end
     for (int b = 0; b < FLAT_BANKS; b++) last_act[b] = -1000;
   end
@@ -272,6 +319,10 @@ module crn_tb_model
   int          inc        [FLAT_BANKS];
   int          s;
   int          floor_n;
+  int          tin;
+  int          hold_n;
+  int          owed_raw;
+  int          n_sat;
   int          tr;
   int          tv;
   int          tf;
@@ -339,6 +390,8 @@ module crn_tb_model
         pull_floor[r]       <= -4 * cfg_reset().pullin_max;
         start_pend[r]       <= 1'b0;
         commit_load[r]      <= -100;
+        hold_left[r]        <= 0;
+        hold_slack[r]       <= 1'b0;
         for (int st = 0; st < SETS; st++) begin
           age[r][st]          <= 0;
           last_ceiling[r][st] <= -100;
@@ -438,15 +491,27 @@ module crn_tb_model
       for (int r = 0; r < RANKS; r++) begin
         earn[r]  = 1'b0;
         acc_n[r] = acc[r];
+        tin      = trefi_in_force(r);
         if (credit_state(state[r])) begin
-          acc_n[r] = acc[r] + (rate_q[r] ? 8 : 4) * FRAC_ONE;
-          if (acc_n[r] >= active[r].trefi) begin
-            acc_n[r] = acc_n[r] - active[r].trefi;
+          // An accumulator left at or above a lower TREFI by the end of a
+          // hold earns its slot and restarts from zero
+          if (acc[r] >= tin) begin
+            acc_n[r] = 0;
             earn[r]  = 1'b1;
+            restarts[r]     <= restarts[r] + 1;
+            last_restart[r] <= cycle;
+          end else begin
+            acc_n[r] = acc[r] + (rate_q[r] ? 8 : 4) * FRAC_ONE;
+            if (acc_n[r] >= tin) begin
+              acc_n[r] = acc_n[r] - tin;
+              earn[r]  = 1'b1;
+            end
           end
         end
         slots[r]  = (hsp_valid && (hsp_rank == r)) ? cmd_slots(hsp_cmd) : 0;
-        owed_n[r] = owed[r] + int'(earn[r]) - slots[r];
+        owed_raw  = owed[r] + int'(earn[r]) - slots[r];
+        owed_n[r] = owed_clamp(owed_raw);
+        if (owed_raw != owed_n[r]) sat_lost[r] <= sat_lost[r] + owed_raw - owed_n[r];
         acc[r]    <= acc_n[r];
         rate_q[r] <= rate_2x[r];
         if (earn[r]) last_earn[r] <= cycle;
@@ -456,15 +521,18 @@ module crn_tb_model
         earned[r] <= earned[r] + int'(earn[r]);
         issued[r] <= issued[r] + int'(slots[r]);
         slots_since_exit[r] <= slots_since_exit[r] + slots[r];
+        n_sat = 0;
         for (int st = 0; st < SETS; st++) begin
           if (hsp_valid && (hsp_rank == r) && cmd_is_ref(
                   hsp_cmd
               ) && ((hsp_cmd == C_REFAB) || hsp_banks[st])) begin
             age[r][st] <= int'(earn[r]);
           end else begin
-            age[r][st] <= age[r][st] + int'(earn[r]);
+            age[r][st] <= age_step(age[r][st], earn[r]);
+            if (earn[r] && (age[r][st] == AGE_MAX)) n_sat++;
           end
         end
+        if (n_sat != 0) age_sat[r] <= age_sat[r] + n_sat;
         if (hsp_valid && (hsp_rank == r)) begin
           if (hsp_cmd == C_REFAB) round_done[r] <= '0;
           else if (hsp_cmd == C_REFSB) begin
@@ -483,7 +551,7 @@ module crn_tb_model
           if (owed[r] > max_owed[r]) max_owed[r] <= owed[r];
           if (owed[r] < min_owed[r]) min_owed[r] <= owed[r];
           if (max_age_of(r) > max_age[r]) max_age[r] <= max_age_of(r);
-          if (limit_check && (owed[r] > 4 * active[r].postpone_max)) begin
+          if (limit_check && (owed[r] > 4 * active[r].postpone_max + int'(hold_slack[r]))) begin
             do_fail($sformatf(
                     "rank %0d balance %0d above %0d", r, owed[r], 4 * active[r].postpone_max));
           end
@@ -492,7 +560,8 @@ module crn_tb_model
                               pull_floor[r], active[r].pullin_max));
           end
           for (int st = 0; st < SETS; st++) begin
-            if (limit_check && (age[r][st] > 4 * (active[r].postpone_max + 1))) begin
+            if (limit_check &&
+                (age[r][st] > 4 * (active[r].postpone_max + 1) + int'(hold_slack[r]))) begin
               do_fail($sformatf(
                       "rank %0d set %0d gap %0d slots above %0d",
                       r,
@@ -505,6 +574,10 @@ module crn_tb_model
         end
         if (forced_now(r)) last_forced[r] <= cycle;
         if (state[r] == S_SETTLING) last_settling[r] <= cycle;
+        if (credit_state(state[r]) && (acc[r] >= tin)) hold_slack[r] <= 1'b1;
+        else if (!forced_now(r) && (owed[r] <= 4 * active[r].postpone_max) &&
+                 (max_age_of(r) <= 4 * (active[r].postpone_max + 1)))
+          hold_slack[r] <= 1'b0;
       end
 
       // -----------------------------------------------------------------------
@@ -606,6 +679,7 @@ module crn_tb_model
       // -----------------------------------------------------------------------
       for (int r = 0; r < RANKS; r++) begin
         floor_n = -4 * active[r].pullin_max;
+        hold_n  = (hold_left[r] > 0) ? hold_left[r] - 1 : 0;
         if (state_n[r] == S_DISABLED && state[r] == S_DISABLED) begin
           active[r] <= shadow_n;
           pend[r]   <= 1'b0;
@@ -619,11 +693,23 @@ module crn_tb_model
             pend[r]      <= 1'b0;
             last_load[r] <= cycle;
             commit_load[r] <= cycle;
+
+            // The hold runs W + 384 cycles from L + 1, W the widest window of
+            // the set replaced, and a load in a hold ends it at the later end
+            if (cfg_longest(active[r]) + URGENT_BUDGET > hold_n) begin
+              hold_n = cfg_longest(active[r]) + URGENT_BUDGET;
+            end
+            if (!((hold_left[r] > 0) && (hold_trefi[r] > active[r].trefi))) begin
+              hold_trefi[r] <= active[r].trefi;
+            end
+            if (hold_left[r] == 0) holds[r] <= holds[r] + 1;
           end else begin
             pend[r] <= 1'b1;
             if (!pend[r]) last_load[r] <= cycle;
           end
         end
+        if ((state_n[r] == S_DISABLED) || (state_n[r] == S_OPENING)) hold_n = 0;
+        hold_left[r] <= hold_n;
         if (owed_n[r] >= floor_n) pull_floor[r] <= floor_n;
         else if (hsp_valid && hsp_gap && (hsp_rank == r)) pull_floor[r] <= owed_n[r];
         else if (owed_n[r] > pull_floor[r]) pull_floor[r] <= owed_n[r];

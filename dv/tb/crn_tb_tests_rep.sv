@@ -493,15 +493,25 @@ module crn_tb_tests_rep
   // rep_commit_trefi_low
   // ---------------------------------------------------------------------------
   // A commit lowers TREFI from 3,744.0 below the accumulators of two active
-  // ranks, first to 832.0 and later to 1,200.0. Each rank earns one slot per
-  // cycle until its accumulator is below the new TREFI (section 6.1), which
-  // the model follows and the balance reads compare.
+  // ranks at 1x, first to 832.0 and later to 1,200.0. The load in cycle L
+  // starts a hold of H = 23 + 384 cycles that keeps 3,744.0 in force
+  // (section 6.1). A rank whose accumulator is still below 3,744.0 at the
+  // end of the hold and at or above the new TREFI earns one slot in
+  // L + H + 1 and restarts from zero. OWED of such a rank is compared just
+  // before and just after that cycle, both ranks' balances are compared at
+  // quiet points later, and no slot is lost.
   task automatic t_commit_trefi_low();
     int   limit;
     int   trefi_new[2] = '{'h034000, 'h04B000};
+    int   h;
+    int   l;
+    int   e;
+    int   pick;
+    int   ahead;
     cfg_t c;
     cfg = fast_cfg(1'b0);
     cfg.trefi = 'h0EA000;
+    h = hold_cycles(cfg);
     crn_tb.watchdog_limit = 40_000;
     begin_idle(cfg, 4'b0011, READY_COOP);
     for (int k = 0; k < 2; k++) begin
@@ -516,9 +526,29 @@ module crn_tb_tests_rep
                crn_tb.u_model.acc[0], crn_tb.u_model.acc[1]);
       wr(A_TREFI, cfg_word(c, A_TREFI));
       crn_tb.u_tests.commit_and_wait(2000);
+
+      // A rank that reaches the end of its hold below the old TREFI and at or
+      // above the new one
+      pick = -1;
+      for (int r = 1; r >= 0; r--) begin
+        l = crn_tb.u_model.commit_load[r];
+        ahead = crn_tb.u_model.acc[r] +
+            (l + h + 1 - now()) * (crn_tb.u_model.rate_q[r] ? 8 : 4) * FRAC_ONE;
+        if ((ahead < cfg.trefi) && (ahead >= c.trefi)) pick = r;
+      end
+      if (pick < 0) crn_tb.fail("case not met: no rank at or above the new TREFI at the end of its hold");
+      l = crn_tb.u_model.commit_load[pick];
+      e = l + h + 1;
+      check_hold_edge(pick, l, h, e);
+      if (crn_tb.u_model.last_restart[pick] != e) begin
+        crn_tb.fail($sformatf("rank %0d earned no slot with a restart in %0d (last %0d)", pick, e,
+                              crn_tb.u_model.last_restart[pick]));
+      end
       cyc(1500);
       crn_tb.u_tests.check_credit(0);
       crn_tb.u_tests.check_credit(1);
+      check_ledger(0);
+      check_ledger(1);
       wr(A_TREFI, cfg_word(cfg, A_TREFI));
       crn_tb.u_tests.commit_and_wait(2000);
     end
@@ -866,17 +896,19 @@ module crn_tb_tests_rep
   // one in its 48th cycle. TREFI is at its largest value (0xFFFFFF), so each
   // rank sits at balance 11 with its accumulator near TREFI just before its
   // next slot. There a commit lowers TREFI to the least value that the rule
-  // of section 8.3 accepts (0x030400 all-bank, 0x0C1000 per-bank), and every
-  // rank earns one slot per cycle until its accumulator is below the new
-  // TREFI (section 6.1): 85 slots all-bank, 21 per-bank. The balance and ages
-  // pass their limits, LATE_REFRESH is raised, and the forced refreshes bring
-  // every rank back. The model keeps ages and balance unbounded, as the
-  // specification does. Per-bank, the commit waits for the round boundary,
-  // which the test places just before the slot by letting the scheduler take
-  // the due REFsb of each rank's last open set, and every forced REFsb must
-  // take an open set of the largest age (section 6.4).
-  int drop_load     [RANKS];
-  int drop_catch_up [RANKS];
+  // of section 8.3 accepts (0x030400 all-bank, 0x0C1000 per-bank). Each
+  // rank's load in cycle L starts a hold of H = 2 + 384 cycles in which
+  // TREFI 0xFFFFFF stays in force (section 6.1), so the slot that was near
+  // is earned at the old TREFI. In all-bank mode the accumulator is then at
+  // or above the new TREFI when the hold ends, and the rank earns one slot
+  // in L + H + 1 and restarts from zero. OWED of one rank is compared just
+  // before and just after that cycle, every balance and age stays within its
+  // limit (the model's limit check), no slot is lost and no error is raised.
+  // Per-bank, the commit waits for the round boundary, which the test places
+  // just before the slot by letting the scheduler take the due REFsb of each
+  // rank's last open set, and every forced REFsb must take an open set of the
+  // largest age (section 6.4).
+  int drop_load [RANKS];
   int drop_choices;
   bit drop_watch;
 
@@ -915,35 +947,22 @@ module crn_tb_tests_rep
     end
   endtask
 
-  // Load cycle and catch-up slots of each rank, read from the model
-  task automatic watch_catch_up(input int timeout);
-    int   mark [RANKS];
-    bit   waiting [RANKS];
-    int   left;
-    int   limit;
-    for (int r = 0; r < RANKS; r++) begin
-      drop_load[r]     = -1;
-      drop_catch_up[r] = -1;
-      waiting[r]       = 1'b1;
-    end
+  // Load cycle of each rank, read from the model
+  task automatic watch_loads(input int timeout);
+    int limit;
+    int left;
+    for (int r = 0; r < RANKS; r++) drop_load[r] = -1;
     left  = RANKS;
     limit = now() + timeout;
     while (left > 0) begin
       @(negedge crn_tb.clk);
       for (int r = 0; r < RANKS; r++) begin
-        if (waiting[r] && (drop_load[r] < 0) && !crn_tb.u_model.pend[r] &&
-            (crn_tb.u_model.commit_load[r] >= now() - 1)) begin
+        if ((drop_load[r] < 0) && !crn_tb.u_model.pend[r] && (crn_tb.u_model.commit_load[r] >= now() - 1)) begin
           drop_load[r] = crn_tb.u_model.commit_load[r];
-          mark[r]      = crn_tb.u_model.earned[r];
-        end
-        if (waiting[r] && (drop_load[r] >= 0) &&
-            (crn_tb.u_model.acc[r] < crn_tb.u_model.active[r].trefi)) begin
-          drop_catch_up[r] = crn_tb.u_model.earned[r] - mark[r];
-          waiting[r]       = 1'b0;
           left--;
         end
       end
-      if (now() > limit) crn_tb.fail("a rank did not load the commit or catch up");
+      if (now() > limit) crn_tb.fail("a rank did not load the commit");
     end
   endtask
 
@@ -951,7 +970,9 @@ module crn_tb_tests_rep
     cfg_t c;
     int   limit;
     int   least;
-    int   back;
+    int   h;
+    int   first;
+    int   restarted;
     bit   all_met;
     int   top_owed;
     int   top_age;
@@ -964,12 +985,12 @@ module crn_tb_tests_rep
     cfg.tvrr = 2;
     cfg.ref_dec = 1023;
     cfg.trefi = 'hFFFFFF;
-    least = 512 * (cfg_longest_hold(cfg) + 384);
-    if (per_bank && (512 * (4 * cfg.trfc_sb + 1536) > least)) least = 512 * (4 * cfg.trfc_sb + 1536);
+    least = least_trefi(cfg);
     c = cfg;
     c.trefi = least - 1;
     if (cfg_legal(c, 1'b0)) crn_tb.fail($sformatf("TREFI 0x%06h, below the rule's least value, is legal", c.trefi));
     c.trefi = least;
+    h = hold_cycles(cfg);
     crn_tb.watchdog_limit = 140_000;
     crn_tb.u_tests.rate_2x <= 4'hF;
     for (int r = 0; r < RANKS; r++) pend_rank(r, 1'b1);
@@ -995,7 +1016,6 @@ module crn_tb_tests_rep
     $display("commit of TREFI 0x%06h in cycle %0d, accumulators 0x%06h 0x%06h 0x%06h 0x%06h",
              c.trefi, now(), crn_tb.u_model.acc[0], crn_tb.u_model.acc[1], crn_tb.u_model.acc[2],
              crn_tb.u_model.acc[3]);
-    crn_tb.u_model.limit_check = 1'b0;
     drop_choices = 0;
     drop_watch = per_bank;
     if (per_bank) begin
@@ -1004,7 +1024,7 @@ module crn_tb_tests_rep
       join_none
     end
     fork
-      watch_catch_up(400);
+      watch_loads(400);
       begin
         wr(A_CTRL, 32'h1);
         if (per_bank) begin
@@ -1023,26 +1043,29 @@ module crn_tb_tests_rep
         end
       end
     join
+
+    // The hold edge of the rank that loaded first
+    first = 0;
+    for (int r = 1; r < RANKS; r++) if (drop_load[r] < drop_load[first]) first = r;
+    check_hold_edge(first, drop_load[first], h, drop_load[first] + h + 1);
+    for (int r = 0; r < RANKS; r++) if (drop_load[r] + h + 4 > now()) to_cycle(drop_load[r] + h + 4);
+    restarted = 0;
     for (int r = 0; r < RANKS; r++) begin
-      $display("rank %0d: loaded in cycle %0d, %0d slots earned one per cycle", r, drop_load[r],
-               drop_catch_up[r]);
+      $display("rank %0d: loaded in cycle %0d, hold to %0d, last slot with a restart in %0d", r,
+               drop_load[r], drop_load[r] + h, crn_tb.u_model.last_restart[r]);
+      if (crn_tb.u_model.last_restart[r] == drop_load[r] + h + 1) restarted++;
+      else if (crn_tb.u_model.last_restart[r] >= 0) begin
+        crn_tb.fail($sformatf("rank %0d: slot with a restart in %0d, not at the end of its hold", r,
+                              crn_tb.u_model.last_restart[r]));
+      end
+    end
+    if (!per_bank && ((restarted != RANKS) || (crn_tb.u_model.last_restart[first] != drop_load[first] + h + 1))) begin
+      crn_tb.fail($sformatf("case not met: %0d of %0d ranks earned a slot at the end of the hold", restarted, RANKS));
     end
 
-    // Back within the limits and no longer forced
-    limit = now() + 40_000;
-    forever begin
-      @(negedge crn_tb.clk);
-      all_met = 1'b1;
-      for (int r = 0; r < RANKS; r++) begin
-        if (crn_tb.u_model.forced_now(r) || (crn_tb.u_model.owed[r] > 4 * cfg.postpone_max) ||
-            (crn_tb.u_model.max_age_of(r) > 4 * (cfg.postpone_max + 1)))
-          all_met = 1'b0;
-      end
-      if (all_met) break;
-      if (now() > limit) crn_tb.fail("ranks not back within their limits");
-    end
-    back = now();
-    crn_tb.u_model.limit_check = 1'b1;
+    // Forced refreshes under the new TREFI, then every request taken
+    cyc(6000);
+    drop_watch = 1'b0;
     top_owed = -100;
     top_age = 0;
     for (int r = 0; r < RANKS; r++) begin
@@ -1050,15 +1073,14 @@ module crn_tb_tests_rep
                crn_tb.u_model.max_age[r]);
       if (crn_tb.u_model.max_owed[r] > top_owed) top_owed = crn_tb.u_model.max_owed[r];
       if (crn_tb.u_model.max_age[r] > top_age) top_age = crn_tb.u_model.max_age[r];
+      check_ledger(r);
     end
-    $display("every rank unforced and within its limits from cycle %0d; largest balance %0d, largest age %0d; %0d forced REFsb set choices checked",
-             back, top_owed, top_age, drop_choices);
-    if (!per_bank && (top_age <= 63)) crn_tb.fail("case not met: no age passed 63");
-    cyc(3000);
-    drop_watch = 1'b0;
+    $display("largest balance %0d, largest age %0d; %0d ranks with the slot at the end of the hold; %0d forced REFsb set choices checked",
+             top_owed, top_age, restarted, drop_choices);
+    if (per_bank && (drop_choices == 0)) crn_tb.fail("case not met: no forced REFsb after the commit");
     crn_tb.u_sched.set_ready(READY_COOP);
     cyc(3000);
-    crn_tb.u_tests.finish(6'h10, 4'hF);
+    crn_tb.u_tests.finish(6'h0, 4'hF);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1068,19 +1090,27 @@ module crn_tb_tests_rep
   // in to -16. With every bank pending, sets 1, 0, 3 and 2 are then pulled
   // in one at a time, each just before a slot, by clearing that set's
   // pending banks, so the round ends just before a slot with ages 2, 3, 0
-  // and 1. There a commit to all-bank mode at TREFI 0x030400 loads and the
-  // rank earns one slot per cycle (85 slots). After 68 of them, and before
-  // the ranks' first REFab, a commit returns them to per-bank mode at TREFI
-  // 0x0C1000. A rank loaded there has four ages above 63, past six bits,
-  // that still differ, and each forced REFsb must take the open set of the
-  // largest age (section 6.4). The scheduler takes every request at once
-  // until the first load and then only urgent requests, each in its 48th
-  // cycle.
+  // and 1. There a commit to all-bank mode at TREFI 0x030400 loads in cycle
+  // L1 and starts a hold of H = 386 cycles with TREFI 0xFFFFFF in force.
+  // In L1 + 66, inside that hold, a commit returns the ranks to per-bank mode
+  // at TREFI 0x0C1000 and loads in L2, so the hold ends in L2 + H, the later
+  // end, with 0xFFFFFF, the largest TREFI replaced, in force throughout
+  // (section 6.1). In L2 + H + 1 each rank is at or above 0x0C1000 and earns
+  // one slot. OWED of rank 0 is compared before and after that cycle; a
+  // hold that ended in L1 + H would have earned that slot about 27 cycles
+  // earlier. The ages of the per-bank ranks still differ, and each forced
+  // REFsb must take the open set of the largest age (section 6.4). The
+  // scheduler takes every request at once until the first load and then
+  // only urgent requests, each in its 48th cycle. No error is raised and no
+  // slot is lost.
   task automatic t_trefi_drop_mode();
     int   order[SETS] = '{1, 0, 3, 2};
     cfg_t c;
     int   limit;
     int   l;
+    int   l1;
+    int   l2;
+    int   h;
     int   kept;
     int   oldest;
     int   youngest;
@@ -1111,8 +1141,9 @@ module crn_tb_tests_rep
     c = cfg;
     c.ref_per_bank = 0;
     wr(A_MODE, cfg_word(c, A_MODE));
-    c.trefi = 512 * (cfg_longest_hold(c) + 384);
+    c.trefi = least_trefi(c);
     wr(A_TREFI, cfg_word(c, A_TREFI));
+    h = hold_cycles(c);
 
     // One set per slot from balance -12, each 20 to 60 cycles before a slot
     for (int k = 0; k < SETS; k++) begin
@@ -1130,13 +1161,7 @@ module crn_tb_tests_rep
         if (now() > limit) crn_tb.fail($sformatf("case not met: no cycle for set %0d", order[k]));
       end
       for (int r = 0; r < RANKS; r++) crn_tb.u_sched.pend_extra[r*BANKS+:BANKS] = ~set_mask(order[k]);
-      if (k == SETS - 1) begin
-        crn_tb.u_model.limit_check = 1'b0;
-        fork
-          watch_catch_up(400);
-        join_none
-        wr(A_CTRL, 32'h1);
-      end
+      if (k == SETS - 1) wr(A_CTRL, 32'h1);
       limit = now() + 40;
       forever begin
         @(negedge crn_tb.clk);
@@ -1160,7 +1185,8 @@ module crn_tb_tests_rep
       if (crn_tb.u_model.commit_load[r] < l) l = crn_tb.u_model.commit_load[r];
     end
 
-    // Back to per-bank mode after 68 catch-up slots
+    // Back to per-bank mode inside the hold
+    l1 = crn_tb.u_model.commit_load[0];
     c.trefi = 512 * (4 * c.trfc_sb + 1536);
     wr(A_TREFI, cfg_word(c, A_TREFI));
     c.ref_per_bank = 1;
@@ -1185,34 +1211,748 @@ module crn_tb_tests_rep
         if (crn_tb.u_model.age[r][k] > oldest) oldest = crn_tb.u_model.age[r][k];
         if (crn_tb.u_model.age[r][k] < youngest) youngest = crn_tb.u_model.age[r][k];
       end
-      if ((youngest > 63) && (oldest > youngest)) kept++;
+      if (oldest > youngest) kept++;
       $display("rank %0d per-bank from cycle %0d, balance %0d, ages %0d %0d %0d %0d", r,
                crn_tb.u_model.commit_load[r], crn_tb.u_model.owed[r], crn_tb.u_model.age[r][0],
                crn_tb.u_model.age[r][1], crn_tb.u_model.age[r][2], crn_tb.u_model.age[r][3]);
     end
-    if (kept == 0) crn_tb.fail("case not met: no rank in per-bank mode with differing ages above 63");
-
-    // Back within the limits and no longer forced
-    limit = now() + 60_000;
-    forever begin
-      @(negedge crn_tb.clk);
-      all_met = 1'b1;
-      for (int r = 0; r < RANKS; r++) begin
-        if (crn_tb.u_model.forced_now(r) || (crn_tb.u_model.owed[r] > 4 * cfg.postpone_max) ||
-            (crn_tb.u_model.max_age_of(r) > 4 * (cfg.postpone_max + 1)))
-          all_met = 1'b0;
-      end
-      if (all_met) break;
-      if (now() > limit) crn_tb.fail("ranks not back within their limits");
+    if (kept == 0) crn_tb.fail("case not met: no rank in per-bank mode with differing ages");
+    l2 = crn_tb.u_model.commit_load[0];
+    if ((l2 <= l1) || (l2 > l1 + h)) begin
+      crn_tb.fail($sformatf("case not met: second load of rank 0 in %0d, outside the hold of its load in %0d", l2, l1));
     end
-    crn_tb.u_model.limit_check = 1'b1;
-    $display("every rank unforced and within its limits from cycle %0d; %0d forced REFsb set choices checked",
-             now(), drop_choices);
-    cyc(3000);
+    check_hold_edge(0, l2, h, l2 + h + 1);
+    if (crn_tb.u_model.last_restart[0] != l2 + h + 1) begin
+      crn_tb.fail($sformatf("case not met: no slot of rank 0 at the end of the extended hold (%0d, last %0d)",
+                            l2 + h + 1, crn_tb.u_model.last_restart[0]));
+    end
+
+    // Forced REFsbs by age under the new set
+    limit = now() + 40_000;
+    while (drop_choices < 8) begin
+      if (now() > limit) crn_tb.fail($sformatf("case not met: %0d forced REFsb set choices", drop_choices));
+      @(negedge crn_tb.clk);
+    end
     drop_watch = 1'b0;
+    for (int r = 0; r < RANKS; r++) begin
+      $display("rank %0d: largest balance %0d, largest age %0d", r, crn_tb.u_model.max_owed[r],
+               crn_tb.u_model.max_age[r]);
+      check_ledger(r);
+    end
+    $display("hold of rank 0 from its first load in %0d extended to %0d; %0d forced REFsb set choices checked",
+             l1, l2 + h, drop_choices);
     crn_tb.u_sched.set_ready(READY_COOP);
     cyc(3000);
-    crn_tb.u_tests.finish(6'h10, 4'hF);
+    crn_tb.u_tests.finish(6'h0, 4'hF);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commit hold helpers
+  // ---------------------------------------------------------------------------
+  // Length of the hold that a load replacing set c starts: its widest window
+  // and the urgent budget of section 8.3 (section 6.1)
+  function automatic int hold_cycles(input cfg_t c);
+    return cfg_longest(c) + 2 * RANKS * URGENT_MAX;
+  endfunction
+
+  // Least TREFI of the refresh rule of section 8.3 for the windows and mode
+  // of c
+  function automatic int least_trefi(input cfg_t c);
+    int t;
+    t = 512 * (cfg_longest_hold(c) + 384);
+    if ((c.ref_per_bank != 0) && (512 * (4 * c.trfc_sb + 1536) > t)) t = 512 * (4 * c.trfc_sb + 1536);
+    return t;
+  endfunction
+
+  // RANK_STATUS of rank r read with its setup phase in cycle s, and whether
+  // the model compared OWED (only at a quiet point)
+  task automatic read_owed_at(input int r, input int s, output bit compared);
+    logic [31:0] d;
+    int          mark;
+    to_cycle(s - 1);
+    mark = crn_tb.u_model.owed_checks[r];
+    rd(A_RANK_STATUS + 12'(r * RANK_STRIDE), d);
+    @(negedge crn_tb.clk);
+    if (crn_tb.u_apb.setup_cycle != s) begin
+      crn_tb.fail($sformatf("RANK_STATUS read set up in cycle %0d, not %0d", crn_tb.u_apb.setup_cycle, s));
+    end
+    compared = crn_tb.u_model.owed_checks[r] != mark;
+  endtask
+
+  // OWED of rank r read before and after cycle e, the first cycle after a
+  // hold, in which a rank whose accumulator is at or above the new TREFI
+  // earns its slot (section 6.1). A compare at e - k shows that the design
+  // has not earned it before e - k - 1, and one at e + k that it has by
+  // e + k - 1. The closest compared offsets are returned, -1 where no read
+  // fell on a quiet point.
+  task automatic hold_edge_reads(input int r, input int e, output int early, output int late);
+    int early_at[6] = '{37, 29, 21, 13, 6, 2};
+    bit ok;
+    early = -1;
+    late  = -1;
+    for (int i = 0; i < 6; i++) begin
+      if (now() < e - early_at[i] - 1) begin
+        read_owed_at(r, e - early_at[i], ok);
+        if (ok) early = early_at[i];
+      end
+    end
+    for (int k = 4; (k <= 68) && (late < 0); k += 8) begin
+      if (now() < e + k - 1) begin
+        read_owed_at(r, e + k, ok);
+        if (ok) late = k;
+      end
+    end
+  endtask
+
+  // Both sides of the hold end compared, each within a few cycles
+  task automatic check_hold_edge(input int r, input int l, input int h, input int e);
+    int early;
+    int late;
+    hold_edge_reads(r, e, early, late);
+    $display("rank %0d: load in %0d, hold of %0d cycles to %0d, OWED compared at %0d and %0d", r, l, h,
+             l + h, (early < 0) ? -1 : e - early, (late < 0) ? -1 : e + late);
+    if ((early < 0) || (early > 13) || (late < 0) || (late > 20)) begin
+      crn_tb.fail($sformatf("case not met: no quiet OWED read of rank %0d close to cycle %0d (offsets %0d, %0d)",
+                            r, e, early, late));
+    end
+  endtask
+
+  // No slot lost at the bounds of the balance, and the balance equals slots
+  // earned and started with less slots issued
+  task automatic check_ledger(input int r);
+    if (crn_tb.u_model.sat_lost[r] != 0) begin
+      crn_tb.fail($sformatf("rank %0d: %0d slots lost at the bounds of the balance", r,
+                            crn_tb.u_model.sat_lost[r]));
+    end
+    if (crn_tb.u_model.earned[r] + crn_tb.u_model.start_credit[r] !=
+        crn_tb.u_model.issued[r] + crn_tb.u_model.owed[r]) begin
+      crn_tb.fail($sformatf("rank %0d: earned %0d + start %0d differs from issued %0d + owed %0d", r,
+                            crn_tb.u_model.earned[r], crn_tb.u_model.start_credit[r],
+                            crn_tb.u_model.issued[r], crn_tb.u_model.owed[r]));
+    end
+  endtask
+
+  // A commit with req_ready high from the CTRL write until every enabled
+  // rank has loaded, then withheld again; returns the load cycle of rank r
+  task automatic commit_accept_all(input int r, input logic [3:0] ranks, input int timeout,
+                                   output int l);
+    int  w;
+    int  limit;
+    bit  left;
+    crn_tb.u_sched.set_ready(READY_HIGH);
+    wr(A_CTRL, 32'h1);
+    w = now();
+    limit = now() + timeout;
+    forever begin
+      @(negedge crn_tb.clk);
+      left = 1'b0;
+      for (int q = 0; q < RANKS; q++) if (ranks[q] && crn_tb.u_model.pend[q]) left = 1'b1;
+      if (!left) break;
+      if (now() > limit) crn_tb.fail($sformatf("commit written in %0d not loaded in %0d cycles", w, timeout));
+    end
+    crn_tb.u_sched.set_ready(READY_WITHHOLD);
+    l = crn_tb.u_model.commit_load[r];
+    if (l < w - 2) crn_tb.fail($sformatf("rank %0d shows no load after the commit of cycle %0d", r, w));
+  endtask
+
+  // Next refresh handshake of rank r
+  task automatic wait_ref_hs(input int r, input int timeout, output int h);
+    int limit;
+    limit = now() + timeout;
+    forever begin
+      @(negedge crn_tb.clk);
+      if (crn_tb.req_valid && crn_tb.req_ready && (int'(crn_tb.req_rank) == r) &&
+          cmd_is_ref(int'(crn_tb.req_cmd)))
+        break;
+      if (now() > limit) crn_tb.fail($sformatf("no refresh of rank %0d in %0d cycles", r, timeout));
+    end
+    h = now();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // rep_trefi_round_trip
+  // ---------------------------------------------------------------------------
+  // Rank 0 alone at 2x in all-bank mode with every bank pending, no ACT and
+  // CREDIT at its reset values. The scheduler never takes a non-urgent
+  // request, takes each urgent one in its 48th cycle, and takes every request
+  // from a CTRL.COMMIT write until the load. Set R has TREFI 0xFFFFFF and
+  // TRFC_AB 1,023, set D the same with TRFC_AB 2 and the least TREFI of the
+  // refresh rule of section 8.3 (784.0). The rank runs R from its start. In
+  // each round trip a REFab is handshaken under R, D is written (TRFC, then
+  // TREFI) and committed so that it loads inside that REFab's window, and
+  // 100 cycles after the load R is written back (TREFI, then TRFC) and
+  // committed. In the first trip the REFab is the due one that the commit
+  // write lets through, with the balance at 8 and the accumulator 56 cycles
+  // short of its slot, so D loads with the accumulator above 83 * 784.0. In
+  // later trips it is a forced REFab, and D is written right after its
+  // handshake. The hold of each load of D keeps TREFI 0xFFFFFF in force
+  // until it ends, after R is back (section 6.1), so no slot is earned early.
+  // OWED is compared with the model every 20 cycles from 10 cycles after
+  // each load of D until R is written, and on both sides of each hold's end.
+  // Balance and ages stay within their limits (the model's limit check), no
+  // slot is lost and no error is raised.
+  localparam int TRIP_COUNT = 3;
+  localparam int TRIP_LEAD = 56;
+  localparam int TRIP_RETURN = 100;
+
+  task automatic t_trefi_round_trip();
+    cfg_t  rs;
+    cfg_t  ds;
+    cfg_t  c;
+    cfg_t  sh;
+    int    w;
+    int    least;
+    int    wr_at_cycle;
+    int    h;
+    int    l;
+    int    lr;
+    int    e;
+    int    limit;
+    int    compared;
+    bit    ok;
+    string loads;
+
+    // Sets R and D, D at the least TREFI of the rule and one step below it
+    rs = cfg_reset();
+    rs.trefi = 'hFFFFFF;
+    rs.trfc_ab = 1023;
+    rs.trfc_sb = 2;
+    rs.trfm_ab = 2;
+    rs.trfm_sb = 2;
+    rs.tvrr = 8;
+    ds = rs;
+    ds.trfc_ab = 2;
+    w = ds.trfc_ab;
+    if (ds.trfm_ab > w) w = ds.trfm_ab;
+    if (ds.trfm_sb > w) w = ds.trfm_sb;
+    if (ds.tvrr > w) w = ds.tvrr;
+    least = 512 * (w + 384);
+    ds.trefi = least;
+    c = ds;
+    c.trefi = least - 1;
+    if (!cfg_legal(rs, 1'b0) || !cfg_legal(ds, 1'b0)) crn_tb.fail("set R or D breaks the refresh rule");
+    if (cfg_legal(c, 1'b0)) crn_tb.fail($sformatf("TREFI 0x%06h, below the rule's least value, is legal", c.trefi));
+    $display("set R: TREFI 0x%06h, TRFC_AB %0d; set D: TREFI 0x%06h (W %0d), TRFC_AB %0d", rs.trefi,
+             rs.trfc_ab, ds.trefi, w, ds.trfc_ab);
+
+    crn_tb.watchdog_limit = 300_000;
+    crn_tb.u_tests.rate_2x <= 4'h1;
+    pend_rank(0, 1'b1);
+    begin_idle(rs, 4'b0001, READY_WITHHOLD);
+    sh = rs;
+    loads = "";
+
+    for (int trip = 0; trip < TRIP_COUNT; trip++) begin
+      // The REFab under R, and D written and committed
+      if (trip == 0) begin
+        limit = now() + 2 * slot_cycles(rs, 1'b1);
+        forever begin
+          @(negedge crn_tb.clk);
+          if ((crn_tb.u_model.owed[0] == 8) && !crn_tb.u_model.start_pend[0] &&
+              (crn_tb.u_model.acc[0] >= rs.trefi - TRIP_LEAD * 8 * FRAC_ONE) && crn_tb.req_valid &&
+              (crn_tb.req_rank == 0) && (int'(crn_tb.req_cmd) == C_REFAB) && !crn_tb.req_urgent)
+            break;
+          if (now() > limit) crn_tb.fail("case not met: no due REFab waiting at balance 8 near the slot");
+        end
+      end else begin
+        wait_ref_hs(0, 9 * slot_cycles(rs, 1'b1), h);
+        if (!crn_tb.req_urgent || (int'(crn_tb.req_cmd) != C_REFAB) || crn_tb.u_model.start_pend[0] ||
+            (crn_tb.u_model.active[0].trefi != rs.trefi) || (crn_tb.u_model.active[0].trfc_ab != rs.trfc_ab)) begin
+          crn_tb.fail($sformatf("case not met: the refresh of cycle %0d is no forced REFab under set R", h));
+        end
+      end
+      wr_at_cycle = now();
+      storm_put(sh, ds, A_TRFC);
+      storm_put(sh, ds, A_TREFI);
+      commit_accept_all(0, 4'b0001, 200, l);
+      if (trip == 0) begin
+        h = crn_tb.u_chk.last_ref_hs[0];
+        if (h < wr_at_cycle) crn_tb.fail("case not met: no REFab taken at the commit of set D");
+        if (crn_tb.u_model.acc[0] < rs.trefi - TRIP_LEAD * 8 * FRAC_ONE) begin
+          crn_tb.fail("case not met: a slot was earned before the load of set D");
+        end
+      end
+      if ((l <= h) || (l > h + rs.trfc_ab - 1)) begin
+        crn_tb.fail($sformatf("case not met: set D loaded in %0d, outside the window of the REFab of %0d", l, h));
+      end
+      $display("trip %0d: REFab under R in cycle %0d, set D written from %0d, loaded in %0d, accumulator 0x%06h, balance %0d",
+               trip, h, wr_at_cycle, l, crn_tb.u_model.acc[0], crn_tb.u_model.owed[0]);
+
+      // OWED compared inside the hold, then set R back with every request taken
+      compared = 0;
+      for (int k = 10; k < TRIP_RETURN; k += 20) begin
+        read_owed_at(0, l + k, ok);
+        compared += int'(ok);
+      end
+      if (compared < 3) begin
+        crn_tb.fail($sformatf("case not met: %0d quiet OWED reads after the load of D in %0d", compared, l));
+      end
+      to_cycle(l + TRIP_RETURN);
+      storm_put(sh, rs, A_TREFI);
+      storm_put(sh, rs, A_TRFC);
+      commit_accept_all(0, 4'b0001, 200, lr);
+      if (crn_tb.u_chk.last_ref_hs[0] != h) begin
+        crn_tb.fail($sformatf("case not met: a REFab of cycle %0d came before the load of set R in %0d",
+                              crn_tb.u_chk.last_ref_hs[0], lr));
+      end
+      loads = {loads, $sformatf(" D %0d R %0d", l, lr)};
+
+      // The hold ends at the later of L + H of each load
+      e = l + hold_cycles(rs);
+      if (lr + hold_cycles(ds) > e) e = lr + hold_cycles(ds);
+      check_hold_edge(0, l, e - l, e + 1);
+      $display("trip %0d: set R loaded in %0d, balance %0d", trip, lr, crn_tb.u_model.owed[0]);
+    end
+
+    crn_tb.u_tests.check_credit(0);
+    $display("%0d round trips, loads:%s", TRIP_COUNT, loads);
+    $display("largest balance %0d, largest age %0d, %0d slots with a restart, %0d slots lost",
+             crn_tb.u_model.max_owed[0], crn_tb.u_model.max_age[0], crn_tb.u_model.restarts[0],
+             crn_tb.u_model.sat_lost[0]);
+    if (crn_tb.u_model.max_owed[0] > 4 * rs.postpone_max + int'(crn_tb.u_model.restarts[0] != 0)) begin
+      crn_tb.fail($sformatf("balance %0d above 4 * POSTPONE_MAX", crn_tb.u_model.max_owed[0]));
+    end
+    if (crn_tb.u_model.max_age[0] > 4 * (rs.postpone_max + 1) + int'(crn_tb.u_model.restarts[0] != 0)) begin
+      crn_tb.fail($sformatf("age %0d above 4 * (POSTPONE_MAX + 1)", crn_tb.u_model.max_age[0]));
+    end
+    check_ledger(0);
+    crn_tb.u_tests.finish(6'h0, 4'b0001);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // rep_trefi_round_trip_pb
+  // ---------------------------------------------------------------------------
+  // Rank 0 alone at 2x with every bank pending and no ACT, under a scheduler
+  // that withholds every non-urgent request and takes each urgent one in its
+  // 48th cycle. Set R has TREFI 0xFFFFFF and a refresh window of 1,023
+  // cycles (TRFC_AB, and TRFC_SB in per-bank mode), set D the same windows at
+  // 2 and the least TREFI of the refresh rule (section 8.3). In each round
+  // trip the scheduler takes the refresh waiting under R once the
+  // accumulator has passed 70 % of TREFI (in per-bank mode the REFsbs up to
+  // the one that ends a round), and the test writes D, windows first, and
+  // commits while that refresh's window is open. The hold keeps TREFI
+  // 0xFFFFFF in force through L + H, H = 1,023 + 384, and in L + H + 1 the
+  // rank earns one slot and its accumulator restarts (section 6.1). OWED is
+  // compared just before and just after that cycle. Set R is written back
+  // during the hold, TREFI first, and committed just after the next refresh
+  // under D, with every request taken until the load. The balance and ages stay within their limits
+  // (the model's limit check), no slot is lost, and no error is raised.
+  task automatic t_round_trip(input bit per_bank);
+    cfg_t rs;
+    cfg_t ds;
+    int   need;
+    int   h;
+    int   l;
+    int   e;
+    int   limit;
+    int   set;
+    logic [3:0] done;
+    need = per_bank ? 6 : 8;
+    rs = cfg_reset();
+    rs.ref_per_bank = int'(per_bank);
+    rs.trefi = 'hFFFFFF;
+    rs.trfc_ab = 1023;
+    rs.trfc_sb = per_bank ? 1023 : 2;
+    rs.trfm_ab = 2;
+    rs.trfm_sb = 2;
+    rs.tvrr = 8;
+    ds = rs;
+    ds.trfc_ab = 2;
+    ds.trfc_sb = 2;
+    ds.trefi = least_trefi(ds);
+    // The largest REFsb window that the per-bank rule allows at that TREFI
+    if (per_bank) ds.trfc_sb = (ds.trefi / 512 - 1536) / 4;
+    if (!cfg_legal(rs, 1'b0) || !cfg_legal(ds, 1'b0)) crn_tb.fail("set R or D breaks the refresh rule");
+    $display("set R: TREFI 0x%06h, widest window %0d; set D: TREFI 0x%06h, widest window %0d", rs.trefi,
+             cfg_longest(rs), ds.trefi, cfg_longest(ds));
+    crn_tb.watchdog_limit = per_bank ? 600_000 : 200_000;
+    crn_tb.u_tests.rate_2x <= 4'h1;
+    pend_rank(0, 1'b1);
+    begin_idle(rs, 4'b0001, READY_WITHHOLD);
+
+    for (int trip = 0; trip < need; trip++) begin
+      // A refresh under R late in the interval, the window still open
+      limit = now() + 6 * slot_cycles(rs, 1'b1);
+      forever begin
+        @(negedge crn_tb.clk);
+        if ((crn_tb.u_model.active[0].trefi == rs.trefi) && !crn_tb.u_model.start_pend[0] &&
+            (crn_tb.u_model.acc[0] >= rs.trefi / 10 * 7) && crn_tb.req_valid &&
+            (crn_tb.req_rank == 0) && !crn_tb.req_ready && (crn_tb.u_model.last_hs[0] < now() - 4) &&
+            (!per_bank || (crn_tb.u_model.owed[0] - (SETS - $countones(crn_tb.u_model.round_done[0])) ==
+                           crn_tb.u_model.due_level(0) - 1)))
+          break;
+        if (now() > limit) crn_tb.fail($sformatf("case not met: no refresh waiting under set R, trip %0d", trip));
+      end
+      crn_tb.u_sched.set_ready(READY_HIGH);
+      forever begin
+        wait_ref_hs(0, 2000, h);
+        if (!per_bank) break;
+        set = 0;
+        for (int k = 0; k < SETS; k++) if (crn_tb.req_banks[k]) set = k;
+        done = crn_tb.u_model.round_done[0] | (4'b1 << set);
+        if (done == 4'hF) break;
+      end
+      crn_tb.u_sched.set_ready(READY_WITHHOLD);
+      wr(A_TRFC, cfg_word(ds, A_TRFC));
+      wr(A_TREFI, cfg_word(ds, A_TREFI));
+      commit_accept_all(0, 4'b0001, 200, l);
+      if (l > h + (per_bank ? rs.trfc_sb : rs.trfc_ab)) begin
+        crn_tb.fail($sformatf("case not met: set D loaded in %0d, after the window of the refresh of %0d", l, h));
+      end
+      e = l + hold_cycles(rs) + 1;
+      $display("trip %0d: %s under R in cycle %0d, set D loaded in %0d with the accumulator at 0x%06h",
+               trip, per_bank ? "REFsb ending a round" : "REFab", h, l, crn_tb.u_model.acc[0]);
+
+      // Set R into the shadow set during the hold, TREFI first
+      wr(A_TREFI, cfg_word(rs, A_TREFI));
+      wr(A_TRFC, cfg_word(rs, A_TRFC));
+      check_hold_edge(0, l, hold_cycles(rs), e);
+      if (crn_tb.u_model.last_restart[0] != e) begin
+        crn_tb.fail($sformatf("case not met: no slot with a restart in cycle %0d (last %0d)", e,
+                              crn_tb.u_model.last_restart[0]));
+      end
+
+      // The next refresh under D, then set R with every request taken
+      wait_ref_hs(0, 20 * slot_cycles(ds, 1'b1), h);
+      commit_accept_all(0, 4'b0001, 40 * slot_cycles(ds, 1'b1), l);
+      $display("trip %0d: refresh under D in cycle %0d, set R loaded in %0d, balance %0d", trip, h, l,
+               crn_tb.u_model.owed[0]);
+      if (!per_bank && (crn_tb.u_chk.last_ref_hs[0] != h)) begin
+        crn_tb.fail($sformatf("case not met: a REFab of cycle %0d came before the load of set R",
+                              crn_tb.u_chk.last_ref_hs[0]));
+      end
+      crn_tb.u_tests.check_credit(0);
+    end
+    $display("%0d round trips: largest balance %0d, largest age %0d, %0d slots with a restart",
+             need, crn_tb.u_model.max_owed[0], crn_tb.u_model.max_age[0], crn_tb.u_model.restarts[0]);
+    if (crn_tb.u_model.max_owed[0] > 4 * rs.postpone_max + 4) crn_tb.fail("balance above 4 * POSTPONE_MAX + 4");
+    if (crn_tb.u_model.restarts[0] != need) begin
+      crn_tb.fail($sformatf("%0d slots with a restart in %0d round trips", crn_tb.u_model.restarts[0], need));
+    end
+    check_ledger(0);
+    crn_tb.u_tests.finish(6'h0, 4'b0001);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // credit_commit_storm
+  // ---------------------------------------------------------------------------
+  // Four ranks under light random traffic, a scheduler that withholds every
+  // non-urgent request and takes each urgent one late (in its 48th cycle, or
+  // in a random one up to it), and random rates, pending masks and
+  // self-refresh spells. For about 300,000 cycles random legal sets, each in
+  // all-bank or per-bank mode with short or long windows and TREFI from the
+  // least that the refresh rule allows to 0xFFFFFF, are written in the order
+  // of section 8.3 and committed at adversarial moments: just after a
+  // refresh handshake, inside a window of 200 cycles or more, after any
+  // handshake, or at a random cycle. Loads are taken either with every
+  // request accepted from the commit write on or under withholding. CREDIT
+  // keeps its reset value. The model checks the port, the registers and
+  // every quiet OWED read in every cycle. The test fails if a balance passes
+  // 4 * POSTPONE_MAX + 8 or an age 4 * (POSTPONE_MAX + 1) + 8, or if a
+  // balance or age passes its hard limit other than after the slot that the
+  // end of a hold can add (section 6.2).
+  localparam int STORM_CYCLES = 300_000;
+  int storm_over       [RANKS];
+  int storm_unexplained[RANKS];
+  int storm_pb_loads;
+  int storm_ab_loads;
+  bit storm_on;
+
+  function automatic int srnd(input int n);
+    return crn_tb.u_tests.rnd(n);
+  endfunction
+
+  function automatic int storm_window();
+    if (srnd(2) == 0) return 2 + srnd(40);
+    return 200 + srnd(824);
+  endfunction
+
+  function automatic cfg_t storm_set();
+    cfg_t c;
+    int   least;
+    c = cfg_reset();
+    c.ref_per_bank = srnd(2);
+    c.rfm_all_bank = (c.ref_per_bank == 0) ? srnd(2) : 0;
+    c.trfc_ab = storm_window();
+    c.trfc_sb = storm_window();
+    c.trfm_ab = storm_window();
+    c.trfm_sb = storm_window();
+    c.tvrr = storm_window();
+    least = least_trefi(c);
+    case (srnd(3))
+      0:       c.trefi = least;
+      1:       c.trefi = 'hFFFFFF;
+      default: c.trefi = least + srnd('hFFFFFF - least + 1);
+    endcase
+    return c;
+  endfunction
+
+  // One shadow register of set n, and the shadow set after it meets the rule
+  task automatic storm_put(inout cfg_t cur, input cfg_t n, input logic [11:0] addr);
+    cur = cfg_apply(cur, addr, cfg_word(n, addr));
+    if (!cfg_legal(cur, 1'b0)) crn_tb.fail($sformatf("testbench: the write of 0x%03h breaks the rule", addr));
+    wr(addr, cfg_word(n, addr));
+  endtask
+
+  // Per-bank mode left first, TREFI ahead of the windows when it rises and
+  // after them when it falls, per-bank mode set last (section 8.3)
+  task automatic storm_write(inout cfg_t cur, input cfg_t n);
+    if ((cur.ref_per_bank != 0) && (n.ref_per_bank == 0)) storm_put(cur, n, A_MODE);
+    if (n.trefi > cur.trefi) storm_put(cur, n, A_TREFI);
+    storm_put(cur, n, A_TRFC);
+    storm_put(cur, n, A_TRFM);
+    storm_put(cur, n, A_TVRR);
+    if (n.trefi != cur.trefi) storm_put(cur, n, A_TREFI);
+    if (cfg_word(cur, A_MODE) != cfg_word(n, A_MODE)) storm_put(cur, n, A_MODE);
+  endtask
+
+  task automatic storm_reads(input int n);
+    logic [31:0] d;
+    int          stop_at;
+    stop_at = now() + n;
+    while (now() < stop_at) begin
+      rd(A_RANK_STATUS + 12'(srnd(RANKS) * RANK_STRIDE), d);
+      cyc(srnd(8));
+    end
+  endtask
+
+  // Kind 0: a refresh, 1: a command with a window of 200 cycles or more,
+  // 2: any handshake
+  task automatic storm_wait_hs(input int kind, input int timeout, output int w);
+    int limit;
+    int r;
+    int cmd;
+    w = -1;
+    limit = now() + timeout;
+    while ((w < 0) && (now() <= limit)) begin
+      @(negedge crn_tb.clk);
+      if (crn_tb.req_valid && crn_tb.req_ready) begin
+        r = int'(crn_tb.req_rank);
+        cmd = int'(crn_tb.req_cmd);
+        case (kind)
+          0:       if (cmd_is_ref(cmd)) w = cmd_window(crn_tb.u_model.active[r], cmd);
+          1:       if (cmd_window(crn_tb.u_model.active[r], cmd) >= 200) w = cmd_window(crn_tb.u_model.active[r], cmd);
+          default: w = cmd_window(crn_tb.u_model.active[r], cmd);
+        endcase
+      end
+    end
+  endtask
+
+  // Rates, pending masks, urgent timing and self-refresh spells
+  task automatic storm_env();
+    int next_rate;
+    int next_pend;
+    int next_urgent;
+    int next_sr;
+    int sr_until[RANKS];
+    int r;
+    logic [3:0] sets;
+    next_rate   = now() + srnd(20_000);
+    next_pend   = now() + srnd(10_000);
+    next_urgent = now() + srnd(30_000);
+    next_sr     = now() + 10_000 + srnd(30_000);
+    for (int q = 0; q < RANKS; q++) sr_until[q] = 0;
+    while (storm_on) begin
+      @(negedge crn_tb.clk);
+      if (now() >= next_rate) begin
+        r = srnd(RANKS);
+        crn_tb.u_tests.rate_2x[r] <= (srnd(4) != 0);
+        next_rate = now() + 2000 + srnd(30_000);
+      end
+      if (now() >= next_pend) begin
+        r = srnd(RANKS);
+        case (srnd(10))
+          0, 1, 2, 3, 4: crn_tb.u_sched.pend_extra[r*BANKS+:BANKS] = '1;
+          5, 6:          crn_tb.u_sched.pend_extra[r*BANKS+:BANKS] = '0;
+          default: begin
+            sets = 4'(srnd(16));
+            crn_tb.u_sched.pend_extra[r*BANKS+:BANKS] = '0;
+            for (int s = 0; s < SETS; s++) if (sets[s]) crn_tb.u_sched.pend_extra[r*BANKS+:BANKS] |= set_mask(s);
+          end
+        endcase
+        next_pend = now() + 1000 + srnd(15_000);
+      end
+      if (now() >= next_urgent) begin
+        crn_tb.u_sched.urgent_mode <= (srnd(3) == 0) ? URGENT_RANDOM : URGENT_EXACT;
+        next_urgent = now() + 5000 + srnd(40_000);
+      end
+      if (now() >= next_sr) begin
+        r = srnd(RANKS);
+        if (!crn_tb.u_tests.sr_req[r]) begin
+          crn_tb.u_tests.sr_req[r] <= 1'b1;
+          sr_until[r] = now() + 2000 + srnd(12_000);
+        end
+        next_sr = now() + 10_000 + srnd(40_000);
+      end
+      for (int q = 0; q < RANKS; q++) begin
+        if (crn_tb.u_tests.sr_req[q] && (now() >= sr_until[q])) crn_tb.u_tests.sr_req[q] <= 1'b0;
+      end
+    end
+  endtask
+
+  // Cycles above a hard limit, and those not after the slot of a hold's end
+  task automatic storm_watch();
+    bit over;
+    while (storm_on) begin
+      @(negedge crn_tb.clk);
+      for (int r = 0; r < RANKS; r++) begin
+        over = crn_tb.u_model.credit_state(crn_tb.u_model.state[r]) &&
+            ((crn_tb.u_model.owed[r] > 4 * crn_tb.u_model.active[r].postpone_max) ||
+             (crn_tb.u_model.max_age_of(r) > 4 * (crn_tb.u_model.active[r].postpone_max + 1)));
+        if (over) begin
+          storm_over[r]++;
+          if (!crn_tb.u_model.hold_slack[r]) begin
+            if (storm_unexplained[r] == 0) begin
+              $display("rank %0d above its limit without a hold's slot in cycle %0d: balance %0d, ages %0d %0d %0d %0d",
+                       r, now(), crn_tb.u_model.owed[r], crn_tb.u_model.age[r][0], crn_tb.u_model.age[r][1],
+                       crn_tb.u_model.age[r][2], crn_tb.u_model.age[r][3]);
+            end
+            storm_unexplained[r]++;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic t_commit_storm();
+    cfg_t        cur;
+    cfg_t        n;
+    int          end_at;
+    int          w;
+    int          l;
+    int          limit;
+    int          commits;
+    int          kinds[5];
+    int          loads_before;
+    int          checks_before;
+    int          checks;
+    bit          left;
+    logic [31:0] d;
+    crn_tb.watchdog_limit = STORM_CYCLES + 400_000;
+    crn_tb.u_tests_trk.hot_auto = 1'b0;
+    crn_tb.u_tests.rate_2x <= 4'hF;
+    crn_tb.u_tests.sched_setup(TRAFFIC_RANDOM, 4'hF, 60, READY_WITHHOLD);
+    crn_tb.u_sched.urgent_mode <= URGENT_EXACT;
+    crn_tb.u_tests.start(cfg_reset(), 4'b0000);
+    for (int r = 0; r < RANKS; r++) begin
+      storm_over[r] = 0;
+      storm_unexplained[r] = 0;
+      pend_rank(r, 1'b1);
+    end
+    cur = cfg_reset();
+    n = storm_set();
+    storm_write(cur, n);
+    wr(A_RANK_EN, 32'hF);
+    crn_tb.u_tests.wait_active(4'hF, 3000);
+    crn_tb.u_model.limit_check = 1'b0;
+    storm_on = 1'b1;
+    storm_pb_loads = 0;
+    storm_ab_loads = 0;
+    commits = 0;
+    for (int k = 0; k < 5; k++) kinds[k] = 0;
+    loads_before = 0;
+    for (int r = 0; r < RANKS; r++) loads_before += crn_tb.u_model.holds[r];
+    checks_before = 0;
+    for (int r = 0; r < RANKS; r++) checks_before += crn_tb.u_model.owed_checks[r];
+    fork
+      storm_env();
+      storm_watch();
+    join_none
+    end_at = now() + STORM_CYCLES;
+    while (now() < end_at) begin
+      n = storm_set();
+      storm_write(cur, n);
+
+      // The moment of the commit
+      case (srnd(5))
+        0: begin
+          storm_wait_hs(0, 5000, w);
+          kinds[0]++;
+        end
+        1: begin
+          storm_wait_hs(1, 5000, w);
+          if (w > 0) cyc(srnd(w));
+          kinds[1]++;
+        end
+        2: begin
+          storm_wait_hs(2, 5000, w);
+          kinds[2]++;
+        end
+        3: begin
+          storm_wait_hs(0, 5000, w);
+          if (w > 0) cyc(srnd(w));
+          kinds[3]++;
+        end
+        default: begin
+          storm_reads(srnd(2000));
+          kinds[4]++;
+        end
+      endcase
+
+      // Every request taken until the loads, or first withheld for a while.
+      // The scheduler closes the target banks first, because ACTs run.
+      if (srnd(2) == 0) crn_tb.u_sched.set_ready(READY_COOP);
+      wr(A_CTRL, 32'h1);
+      $display("cycle %0d: commit of %s TREFI 0x%06h, widest window %0d", now(),
+               (n.ref_per_bank != 0) ? "per-bank" : "all-bank", n.trefi, cfg_longest(n));
+      limit = now() + 150_000;
+      forever begin
+        @(negedge crn_tb.clk);
+        left = 1'b0;
+        for (int r = 0; r < RANKS; r++) if (crn_tb.u_model.pend[r]) left = 1'b1;
+        if (!left) break;
+        if (now() > limit) crn_tb.fail("a commit not loaded in 150,000 cycles");
+        if (now() == limit - 147_000) crn_tb.u_sched.set_ready(READY_COOP);
+      end
+      crn_tb.u_sched.set_ready(READY_WITHHOLD);
+      commits++;
+      if (n.ref_per_bank != 0) storm_pb_loads++;
+      else storm_ab_loads++;
+      storm_reads(srnd(1000));
+    end
+
+    // Self-refresh ended and the ranks ACTIVE before the final compares
+    storm_on = 1'b0;
+    cyc(2);
+    crn_tb.u_tests.sr_req <= 4'h0;
+    limit = now() + 20_000;
+    for (int r = 0; r < RANKS; r++) begin
+      while (crn_tb.u_model.state[r] != S_ACTIVE) begin
+        if (now() > limit) crn_tb.fail($sformatf("rank %0d not ACTIVE after the storm", r));
+        @(negedge crn_tb.clk);
+      end
+    end
+    checks = -checks_before;
+    for (int r = 0; r < RANKS; r++) checks += crn_tb.u_model.owed_checks[r];
+    $display("%0d commits (%0d per-bank, %0d all-bank), moments %0d %0d %0d %0d %0d, %0d holds started, %0d OWED compares",
+             commits, storm_pb_loads, storm_ab_loads, kinds[0], kinds[1], kinds[2], kinds[3], kinds[4],
+             crn_tb.u_model.holds[0] + crn_tb.u_model.holds[1] + crn_tb.u_model.holds[2] +
+             crn_tb.u_model.holds[3] - loads_before, checks);
+    for (int r = 0; r < RANKS; r++) begin
+      $display("rank %0d: largest balance %0d, largest age %0d, slots with a restart %0d, cycles above a limit %0d (%0d not after a hold's slot), SR entries %0d",
+               r, crn_tb.u_model.max_owed[r], crn_tb.u_model.max_age[r], crn_tb.u_model.restarts[r],
+               storm_over[r], storm_unexplained[r], crn_tb.u_model.sr_entries[r]);
+    end
+    $display("LATE_REFRESH %0sraised", crn_tb.u_model.err[E_LATE_REFRESH] ? "" : "not ");
+    for (int r = 0; r < RANKS; r++) begin
+      if (crn_tb.u_model.max_owed[r] > 4 * cfg_reset().postpone_max + 8) begin
+        crn_tb.fail($sformatf("rank %0d balance reached %0d", r, crn_tb.u_model.max_owed[r]));
+      end
+      if (crn_tb.u_model.max_age[r] > 4 * (cfg_reset().postpone_max + 1) + 8) begin
+        crn_tb.fail($sformatf("rank %0d age reached %0d", r, crn_tb.u_model.max_age[r]));
+      end
+      if (storm_unexplained[r] != 0) begin
+        crn_tb.fail($sformatf("rank %0d above its hard limit in %0d cycles not after the slot of a hold's end",
+                              r, storm_unexplained[r]));
+      end
+      check_ledger(r);
+    end
+    if ((storm_pb_loads == 0) || (storm_ab_loads == 0) || (commits < 20)) begin
+      crn_tb.fail("case not met: too few commits or not both modes");
+    end
+    crn_tb.u_sched.set_ready(READY_COOP);
+    cyc(2000);
+    crn_tb.u_tests.finish({1'b0, crn_tb.u_model.err[E_LATE_REFRESH], 4'b0}, 4'hF);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1226,7 +1966,9 @@ module crn_tb_tests_rep
         (name == "rep_commit_trefi_low") || (name == "rep_commit_mode_forced") ||
         (name == "rep_commit_pullin_low") || (name == "rep_age_floor_hold") ||
         (name == "rep_age_floor_gap") || (name == "credit_trefi_drop") ||
-        (name == "credit_trefi_drop_pb") || (name == "credit_trefi_drop_mode");
+        (name == "credit_trefi_drop_pb") || (name == "credit_trefi_drop_mode") ||
+        (name == "rep_trefi_round_trip") || (name == "rep_trefi_round_trip_pb") ||
+        (name == "credit_commit_storm");
   endfunction
 
   task automatic run_test(input string name);
@@ -1247,6 +1989,9 @@ module crn_tb_tests_rep
       "credit_trefi_drop":       t_trefi_drop(1'b0);
       "credit_trefi_drop_pb":    t_trefi_drop(1'b1);
       "credit_trefi_drop_mode":  t_trefi_drop_mode();
+      "rep_trefi_round_trip":    t_trefi_round_trip();
+      "rep_trefi_round_trip_pb": t_round_trip(1'b1);
+      "credit_commit_storm":     t_commit_storm();
       default:                   crn_tb.fail($sformatf("unknown test %s", name));
     endcase
   endtask
