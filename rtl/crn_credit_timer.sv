@@ -318,12 +318,12 @@ module crn_credit_timer
   // Both results are formed before the earn bit arrives, which then selects.
   function automatic logic signed [OWED_WIDTH-1:0] clamp_owed(
       input logic signed [SUM_WIDTH-1:0] value);
+    clamp_owed = value[OWED_WIDTH-1:0];
     if (value > OWED_HIGH) begin
-      return OWED_HIGH[OWED_WIDTH-1:0];
+      clamp_owed = OWED_HIGH[OWED_WIDTH-1:0];
     end else if (value < OWED_LOW) begin
-      return OWED_LOW[OWED_WIDTH-1:0];
+      clamp_owed = OWED_LOW[OWED_WIDTH-1:0];
     end
-    return value[OWED_WIDTH-1:0];
   endfunction
 
   logic signed [ SUM_WIDTH-1:0] issue_term;
