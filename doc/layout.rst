@@ -23,7 +23,7 @@ BUFx2 input with about 10 um of wire. Timing is repaired and reported at two
 corners, WC (SS libraries) and BC (FF libraries). In the base run the clock
 tree may spend up to 10 % of the period on useful skew (``PNR_USEFUL_SKEW``
 in ``tools/flow.mk``): the registers that drive ``blocked`` get a clock about
-60 ps earlier than the latest registers, which their input paths, with more
+80 ps earlier than the latest registers, which their input paths, with more
 than 250 ps of slack, can give, and hold is repaired again after the tree.
 The register-file macros of the tracker enter through ADDITIONAL_LEFS and
 ADDITIONAL_LIBS with a placement halo of 2 um.
@@ -118,40 +118,40 @@ estimate is synthesis's estimate of the layout after repair.
 =======  =======  =========  ==============  ==========  ===================================================
 Build    Cells    Registers  Ideal clock     Estimate    Worst path, ideal clock
 =======  =======  =========  ==============  ==========  ===================================================
-base     38,814   5,591      -29.0 ps        -37.2 ps    refresh event register of the accounting unit
+base     40,025   5,821      +2.5 ps         -41.8 ps    refresh event register of the accounting unit
                                                          through two adder chains to a blocked register of
                                                          the bank guard
-tracker  118,508  18,949     -7.1 ps         -63.9 ps    stage-1 register of a table pipeline through its
+tracker  119,815  19,185     -4.1 ps         -58.7 ps    register-file read of a table pipeline through its
                                                          maximum-count tree to the stage-2 register
 =======  =======  =========  ==============  ==========  ===================================================
 
-Both builds miss the clock, before repair and in the estimate after repair.
-The ideal-clock figure leaves large fan-out nets unbuffered, and it moves by
-tens of picoseconds between runs of slightly different RTL.
+Both builds miss the clock in the estimate after repair, and the tracker
+build also misses it before repair. The ideal-clock figure leaves large
+fan-out nets unbuffered, and it moves by tens of picoseconds between runs of
+slightly different RTL.
 
-The worst path of the base build before repair is real logic depth. The
-refresh event register drives a net of fan-out 64, about 210 ps before
-buffering, ahead of two ripple-carry chains of eight stages each in series.
+The worst path of the base build before repair is real logic depth, and it
+meets the clock by 2.5 ps. The refresh event register drives a net of fan-out
+64, about 210 ps before buffering, ahead of two ripple-carry chains of eight
+stages each in series.
 The worst paths of the estimate end at output ports whose budgets are those
 of section 2.1 of the interface specification. In the base build the output
 register of the arbiter reaches ``req_valid`` through the gate with
 ``rst_n`` (one NOR2) and misses the request port's budget of 20 % by
-37.2 ps, and a blocked register reaches ``blocked`` through an inverter and
-misses its budget of 16.5 % by 36.0 ps. The same ports meet their budgets
+41.8 ps, and a blocked register reaches ``blocked`` through an inverter and
+misses its budget of 16.5 % by 36.2 ps. The same ports meet their budgets
 after layout (section 3), where the worst setup path of the base run ends at
-``blocked`` with +12.6 ps. The worst path between registers in the estimate
-has +20.9 ps, from the command of the arbiter's output register to a window
-register of the bank guard.
+``blocked`` with +0.6 ps. The worst path between registers in the estimate
+has +27.0 ps, from the refresh event register of the accounting unit to a
+blocked register of the bank guard.
 
 The worst path of the tracker build's estimate is the same ``req_valid``
-path, with -63.9 ps, followed by ``req_cmd`` and ``req_banks`` (-57.6 ps and
--53.0 ps) and ``blocked`` (-48.2 ps). Its worst path between registers misses
-by 0.6 ps, from the issue event bank mask of the arbiter to a
-management-threshold flag of the accounting unit. The worst path before
-repair lies in a table pipeline, from a stage-1 register through the
-maximum-count tree into the stage-2 register; the next worst endpoints are
-threshold flags of the accounting unit behind the refresh event register
-(-5.6 ps). The table pipeline synthesized alone (run trk_pipe of ``make
+path, with -58.7 ps, followed by ``blocked`` (-49.4 ps). Its worst paths
+between registers miss by 4.5 ps, from the refresh event register of the
+accounting unit to one of its threshold flags, and by 0.2 ps, from the issue
+event bank mask of the arbiter to a management-threshold flag. The worst path
+before repair lies in a table pipeline, from a register-file read through the
+maximum-count tree into the stage-2 register. The table pipeline synthesized alone (run trk_pipe of ``make
 pnr``) has +59.3 ps before repair. The cause of the difference has not been
 looked into.
 
@@ -176,7 +176,7 @@ worst over all paths, ports included.
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
 Run         Cells   Area (um2)  WC setup     WC hold     BC setup     BC hold     Unrouted  Router DRC
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
-base        44,139  5,628.8     +12.6 ps     +58.3 ps     +109.5 ps    +15.5 ps    0         0
+base        45,826  5,823.2     +0.6 ps      +55.0 ps     +113.1 ps    +14.2 ps    0         0
 trk_pipe    13,637  3,011.8     +64.9 ps     +41.6 ps    +450.1 ps    +7.3 ps     0         0
 vrr_gen     6,461   816.7       +116.9 ps    +63.9 ps    +518.2 ps    +19.2 ps    0         0
 ==========  ======  ==========  ===========  ==========  ===========  ==========  ========  ==========
@@ -195,25 +195,24 @@ vrr_gen     ``vrr_banks`` to the candidate row          ``vrr_room`` to ``cand_v
             register
 ==========  ==========================================  ==============================================
 
-The worst setup path between registers in the base run has +276.0 ps at WC,
-from the refresh event register of the accounting unit to a blocked register
-of the bank guard. The clock tree's latency runs from 148.6 to 210.3 ps, with
-61.7 ps of skew planned by the tree. Without the useful skew the same
-netlist missed WC setup at ``blocked`` by 8.4 ps, with the tree's latency
-about 182 ps at every register and 2.4 ps of skew.
+The worst setup path between registers in the base run has +257.9 ps at WC,
+from the issue event bank mask of the arbiter to a blocked register of the
+bank guard. The clock skew report's pair has 214.9 ps of latency at a balance
+register of a credit timer and 134.3 ps at a blocked register, 80.6 ps of
+skew planned by the tree.
 
 Each routed netlist was proved equal to the RTL of its top. The table pipeline
 holds 13 register-file macros, which are compared at their pins. The table
 below gives the wall-clock time of each step in the same run, with the three
-layouts run one after another at eight threads each on an eight-core
-machine. The whole target took about two and a half minutes.
+layouts run side by side at three threads each on an eight-core machine that
+other jobs shared. The whole target took about three minutes.
 
 ==========  ==========  ======  ===========
 Run         Synthesis   Layout  Equivalence
 ==========  ==========  ======  ===========
-base        5 s         67 s    8 s
-trk_pipe    1 s         33 s    2 s
-vrr_gen     1 s         29 s    1 s
+base        8 s         125 s   18 s
+trk_pipe    2 s         56 s    3 s
+vrr_gen     1 s         49 s    3 s
 ==========  ==========  ======  ===========
 
 The netlist checks run on the synthesized netlist of the base build. They are

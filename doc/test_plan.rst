@@ -436,25 +436,23 @@ cycles around the load.
 ==========
 
 The figures below were measured by ``make coverage`` in ``.ci/run`` on a
-clean clone of the release revision, with the exclusions of
-``dv/coverage/exclusions.txt``. In that run 137 tests passed, none failed,
+clean clone of the present revision, with the exclusions of
+``dv/coverage/exclusions.txt``. In that run 185 tests passed, none failed,
 and the four tests of the known-issues list failed for their listed reasons.
 
 =========================  ======  ================================  =================
 Figure                     Target  Measured                          Make target
 =========================  ======  ================================  =================
-Base build, lines          90 %    100.0 % (843 of 843)              ``make coverage``
-Base build, branches       90 %    100.0 % (328 of 328)              ``make coverage``
-Tracker build, lines       90 %    99.8 % (1,133 of 1,135)           ``make coverage``
-Tracker build, branches    90 %    99.5 % (412 of 414)               ``make coverage``
-Cover points               all     76 of 76 hit, 2 unreachable       ``make coverage``
+Base build, lines          90 %    100.0 % (896 of 896)              ``make coverage``
+Base build, branches       90 %    100.0 % (352 of 352)              ``make coverage``
+Tracker build, lines       90 %    100.0 % (1,188 of 1,188)          ``make coverage``
+Tracker build, branches    90 %    99.8 % (437 of 438)               ``make coverage``
+Cover points               all     79 of 79 hit, 2 unreachable       ``make coverage``
 =========================  ======  ================================  =================
 
 Every cover point is hit, c_trk_normalize by the table pipeline bench's
-normalize test. The tracker build misses the OPENING to DISABLED transition
-of the credit timer, which only the base build's cov_rank_life reaches, and
-the else arm of the tracker-build RFM threshold select in the accounting unit,
-which the base build takes.
+normalize test. The tracker build misses the else arm of the tracker-build
+RFM threshold select in the accounting unit, which the base build takes.
 
 The exclusions are the zero-length OPENING arm, the saturation of the balance
 at -128 in the credit timer, and the RAM wrapper in the tracker build, whose

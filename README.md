@@ -50,7 +50,11 @@ and `dv/tests/long.txt`.
   without losing credit, a signed balance with postponement and pull-in limits,
   a per-set age that bounds the gap between refreshes after a pull-in, forcing
   at FORCE_LEVEL, forcing by age within the pull-in limit and at any balance
-  once an age reaches 4 * POSTPONE_MAX, and a sticky late-refresh error.
+  once an age reaches 4 * POSTPONE_MAX, and a sticky late-refresh error. A
+  commit load holds the replaced TREFI in force for that set's widest window
+  and the urgent budget, so a lower TREFI takes effect once the refreshes
+  that the old windows hold back have had their time, and a commit adds at
+  most one slot.
 - All-bank refresh (REFab) and same-bank refresh (REFsb) rounds, each set exactly
   once per round, with set choice by the scheduler's pending mask, forced drain,
   and the per-bank pull-in rule. In per-bank mode a due REFsb is postponed until
@@ -168,7 +172,7 @@ the test list runs once, inside `make coverage`, and the test figures below
 come from the 6-core run of `.ci/run` on a clean clone of this revision
 (section 7); `make test` runs the same list without coverage. The 64 ms
 figures come from `make test-long` and the synthesis figures from `make
-synth`, each on a clean export of this revision.
+synth`, each run in a working copy of this revision (section 7).
 
 | Figure | Target | Measured | Target and test |
 |---|---|---|---|
@@ -190,27 +194,27 @@ synth`, each on a clean export of this revision.
 | rows over the device threshold, the same at TRK_GAP 255 | none | none (largest count 833 and 797) | `make coverage`, hot_rows_gap_max |
 | VRR bank-busy time, uniform random traffic, 0.7 ACT per cycle | under 1 % | 0.0000 % and 0.0007 % mean, 0.046 % worst bank (seeds 1 and 2) | `make coverage`, vrr_overhead |
 | VRR bank-busy time, uniform random traffic, 1.89 ACT per cycle (the scheduler model's highest rate) | under 1 % | 0.0007 % and 0.0014 % mean, 0.046 % worst bank (seeds 1 and 2) | `make coverage`, vrr_overhead_max |
-| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (860 of 860), 100.0 % branches (329 of 329) | `make coverage` |
-| line and branch coverage of the RTL, tracker build | 90 % each | 99.8 % lines (1,150 of 1,152), 99.5 % branches (413 of 415) | `make coverage` |
-| cover points of `doc/test_plan.rst` | every point hit | 76 of 76 hit, 2 more listed unreachable with their reason | `make coverage` |
+| line and branch coverage of the RTL, base build | 90 % each | 100.0 % lines (896 of 896), 100.0 % branches (352 of 352) | `make coverage` |
+| line and branch coverage of the RTL, tracker build | 90 % each | 100.0 % lines (1,188 of 1,188), 99.8 % branches (437 of 438) | `make coverage` |
+| cover points of `doc/test_plan.rst` | every point hit | 79 of 79 hit, 2 more listed unreachable with their reason | `make coverage` |
 | mutants killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30: 26 killed, 3 proved equivalent, 1 waived (m30) | `make mutants` |
 | proofs | every task passes | 57 of 57 SymbiYosys tasks, and 17 of 17 simulator runs of their SVA | `make formal` |
-| setup slack at 480 MHz, ASAP7 slow corner, base build, estimate after repair | >= 0 | -37.2 ps (missed), 38,814 cells, 5,591 registers | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, tracker build, estimate after repair | >= 0 | -63.9 ps (missed), 118,508 cells, 18,949 registers | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, base build, ideal clocks before repair | >= 0 | -29.0 ps (missed) | `make synth` |
-| setup slack at 480 MHz, ASAP7 slow corner, tracker build, ideal clocks before repair | >= 0 | -7.1 ps (missed) | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build, estimate after repair | >= 0 | -41.8 ps (missed), 40,025 cells, 5,821 registers | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build, estimate after repair | >= 0 | -58.7 ps (missed), 119,815 cells, 19,185 registers | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, base build, ideal clocks before repair | >= 0 | +2.5 ps | `make synth` |
+| setup slack at 480 MHz, ASAP7 slow corner, tracker build, ideal clocks before repair | >= 0 | -4.1 ps (missed) | `make synth` |
 
 Synthesis reports two figures: its estimate with layout wires after its
 repair step, and the ideal-clock slack of the netlist before repair. Both
-builds miss 480 MHz in both, under the constraints of section 2.1 of the
-interface specification (clock uncertainty, port drive and load, and the
-budgets of the paths that cross the engine and the scheduler). The
-estimate's worst paths end at `req_valid`, through its gate with `rst_n`,
-and at `blocked`, whose budgets are 20 % and 16.5 % of the period. Before
-repair the base build's worst path runs from the refresh event register
-through two adder chains to the bank guard, and the tracker build's from a
-table pipeline's stage-1 register through its maximum-count tree
-(`doc/layout.rst` section 2). The base build and both tracker units have
+builds miss 480 MHz in the estimate, and the tracker build misses it before
+repair too, under the constraints of section 2.1 of the interface
+specification (clock uncertainty, port drive and load, and the budgets of the
+paths that cross the engine and the scheduler). The estimate's worst paths
+end at `req_valid`, through its gate with `rst_n`, and at `blocked`, whose
+budgets are 20 % and 16.5 % of the period. Before repair the base build's
+worst path runs from the refresh event register through two adder chains to
+the bank guard, and the tracker build's from a table pipeline's register-file
+read through its maximum-count tree (`doc/layout.rst` section 2). The base build and both tracker units have
 positive setup and hold slack at both corners after layout (section 6).
 
 ## 6. Layout and netlist checks
@@ -229,19 +233,18 @@ The figures of the runs are listed below. Slack is the worst over all paths.
 
 | Run | Cells | Area (um2) | WC setup | WC hold | BC setup | BC hold | Unrouted nets | Router DRC |
 |---|---|---|---|---|---|---|---|---|
-| base | 44,139 | 5,628.8 | +12.6 ps | +58.3 ps | +109.5 ps | +15.5 ps | 0 | 0 |
+| base | 45,826 | 5,823.2 | +0.6 ps | +55.0 ps | +113.1 ps | +14.2 ps | 0 | 0 |
 | trk_pipe | 13,637 | 3,011.8 | +64.9 ps | +41.6 ps | +450.1 ps | +7.3 ps | 0 | 0 |
 | vrr_gen | 6,461 | 816.7 | +116.9 ps | +63.9 ps | +518.2 ps | +19.2 ps | 0 | 0 |
 
 The pass criteria are every net routed, no router DRC violation and no
 negative setup or hold slack at either corner. Every run meets them, with the
-smallest margins +12.6 ps of WC setup (base, at `blocked`) and +7.3 ps of BC
+smallest margins +0.6 ps of WC setup (base, at `blocked`) and +7.3 ps of BC
 hold (trk_pipe). The base run's clock tree spends up to 10 % of the period on
 useful skew, which gives the registers that drive `blocked` an earlier clock
-(`doc/layout.rst` section 1); without it the same netlist misses WC setup at
-`blocked` by 8.4 ps. One run of `make pnr` on a clean export of this revision
-produced every figure above, with the equivalence proofs, in about two and a
-half minutes, the three layouts one after another.
+(`doc/layout.rst` section 1). One run of `make pnr` on this revision produced
+every figure above, with the equivalence proofs, in about three minutes, the
+three layouts side by side.
 
 | Check | Target | Result |
 |---|---|---|
@@ -258,23 +261,27 @@ A release needs every feature, no known data corruption or hang, and the
 release checks run on the release revision. Every feature of section 2 is
 built in both builds, and no known issue of section 8 corrupts data or
 hangs. `make synth` on both builds, `make pnr` with its equivalence proofs,
-`make netlist-checks` and `make test-long` ran on clean exports of this
-revision's RTL, constraints and testbench, with the results of sections 5
-and 6.
+`make netlist-checks` and `make test-long` ran in a working copy of this
+revision, with the results of sections 5 and 6. Synthesis, layout and the
+netlist checks ran before the credit timer's balance clamp was rewritten to
+assign its result, a change of form that `make pnr`'s equivalence check,
+run again on the routed base netlist against the final RTL, proved equal.
 
 The release checks are `make synth`, `make pnr`, `make netlist-checks` and
 `make test-long`. The two 64 ms tests run outside CI because a CI run on a
 2-core machine is close to its 100-minute limit with them. In this
-revision's run the two took 604 s of processor time together (281.6 s and 322.0 s), and each
-counted exactly 8,192 refreshes (or rounds) on every rank (section 5).
+revision's run the two took 631 s of processor time together (295.4 s and
+335.1 s), and each counted exactly 8,192 refreshes (or rounds) on every rank
+in its window (section 5).
 
 The two missed targets are the 2 % limit on ACT requests blocked by refresh
-at 2x in per-bank mode, and 480 MHz in synthesis, with ideal clocks before
-repair and in the estimate after repair (the base build and the tracker
-units meet it after layout). The aim of a CI run of 75 minutes on a 2-core
-machine was met in this revision's one 2-core run (52 min 53 s), with the
-64 ms tests outside CI. The scheduler is not released; its
-state is in section 9.
+at 2x in per-bank mode, and 480 MHz in synthesis, in the estimate after
+repair in both builds and with ideal clocks before repair in the tracker
+build (the base build and the tracker units meet it after layout). The aim
+of a CI run of 75 minutes on a 2-core machine was met in the previous
+revision's one 2-core run (52 min 53 s), with the 64 ms tests outside CI. This
+revision's 2-core run had not ended when the revision was landed, so its time
+is not known. The scheduler is not released; its state is in section 9.
 
 The table gives the runs of `.ci/run` on a clean clone with an empty HOME,
 each restricted to its cores with `taskset`. Processor time is user and system
@@ -294,15 +301,18 @@ for their listed reasons. The runs of the engine before the scheduler
 | scheduler's timing repair, beside the 6-core run above for its first 43 minutes | 2 | 96 min 19 s | 11,354 s | 393 passed, 0 failed |
 | scheduler's testbench repairs, beside the 2-core run below | 6 | 22 min 50 s | 6,798 s | 416 passed, 0 failed |
 | scheduler's testbench repairs, beside the 6-core run above for its first 23 minutes | 2 | 55 min 55 s | 6,582 s | 416 passed, 0 failed |
-| this revision, beside the 2-core run below | 6 | 21 min 30 s | 6,528 s | 444 passed, 0 failed |
-| this revision, beside the 6-core run above for its first 21 minutes | 2 | 52 min 53 s | 6,275 s | 444 passed, 0 failed |
+| refresh rule and age forcing repairs, beside the 2-core run below | 6 | 21 min 30 s | 6,528 s | 444 passed, 0 failed |
+| refresh rule and age forcing repairs, beside the 6-core run above for its first 21 minutes | 2 | 52 min 53 s | 6,275 s | 444 passed, 0 failed |
+| this revision, beside a 2-core run that had not ended at landing | 6 | 29 min 47 s | 8,471 s | 457 passed, 0 failed |
 
-The two runs of each of the last three revisions ran at the same time on
-one 8-core machine, on cores 2 to 7 and on cores 0 and 1, so each slowed the
-other while both ran. In this revision the 64 ms tests ran on cores 2 to 7
-in the first minute of the 6-core run, and `make coverage-sched` for three
-minutes of the 2-core run after the 6-core run had ended. The 2-core run of this revision is 47 min
-7 s under the 100-minute limit.
+The two runs of each of the three revisions before this one ran at the same
+time on one 8-core machine, on cores 2 to 7 and on cores 0 and 1, so each
+slowed the other while both ran, and so did this revision's runs. Its 2-core
+run started six minutes after the 6-core run, and it had passed its coverage step, the longest one,
+after 42 minutes, while its proofs and mutants were still to run when this
+revision was landed. This revision adds about 1,900 s of processor time to
+the 6-core run, about 320 s of it in the new credit tests and about 520 s in
+the credit timer's bounded-balance proof.
 
 ## 8. Known issues
 
@@ -323,21 +333,22 @@ counted as a failure.
   of the run has passed (the end-of-run register, credit and tracker checks
   included), so its known-issue entry, which expects the figure's message,
   excuses nothing else.
-- Neither build meets 480 MHz in `make synth`: -37.2 ps (base) and -63.9 ps
-  (tracker) in the estimate after repair, -29.0 ps and -7.1 ps with ideal
-  clocks before repair, against positive setup and hold slack at both
-  corners after layout (section 6). The estimate's worst paths are the
-  request port and `blocked`, each a register and one or two gates to a port
-  budgeted at 20 % and 16.5 % of the period (section 2.1 of the interface
-  specification), timed in synthesis with 80 ps of setup uncertainty. Before
-  repair the base build's worst path runs from the accounting unit's refresh
-  event register, a net of fan-out 64, through two adder chains to the
-  guard's blocked register, and the tracker build's from a table pipeline's
-  stage-1 register into its maximum-count tree, a path that the table
-  pipeline synthesized alone meets with +59.3 ps. In the tracker build's
-  estimate one path between registers also misses, by 0.6 ps (the arbiter's
-  issue event bank mask to a threshold flag of the accounting unit).
-  `doc/layout.rst` section 2 gives the paths.
+- Neither build meets 480 MHz in the estimate of `make synth`: -41.8 ps
+  (base) and -58.7 ps (tracker) after repair, against positive setup and hold
+  slack at both corners after layout (section 6). With ideal clocks before
+  repair the base build has +2.5 ps and the tracker build misses by 4.1 ps.
+  The estimate's worst paths are the request port and `blocked`, each a
+  register and one or two gates to a port budgeted at 20 % and 16.5 % of the
+  period (section 2.1 of the interface specification), timed in synthesis
+  with 80 ps of setup uncertainty. Before repair the base build's worst path
+  runs from the accounting unit's refresh event register, a net of fan-out
+  64, through two adder chains to the guard's blocked register, and the
+  tracker build's from a table pipeline's register-file read into its
+  maximum-count tree, a path that the table pipeline synthesized alone meets
+  with +59.3 ps. In the tracker build's estimate two paths between registers
+  also miss, by 4.5 ps (the accounting unit's refresh event register to one
+  of its threshold flags) and 0.2 ps (the arbiter's issue event bank mask to
+  a threshold flag). `doc/layout.rst` section 2 gives the paths.
 - Six inputs of the tracker units are not driven straight from a register in
   the full build, and their arrival at the unit pins was not measured, so the
   625 ps input delay of the unit layout runs is not justified by a
@@ -368,12 +379,29 @@ counted as a failure.
   windows of 1,023 and 875 cycles and every set needing RFM; balance at most
   10, ages at most 13). The all-bank edge was run once at 300,000 cycles
   (balance at most 14, ages at most 18) on an earlier revision, and that run
-  is not in the test list.
+  is not in the test list. Across commits the balance rests on the same
+  argument, through the hold of section 6.1, and on three runs:
+  `rep_trefi_round_trip` and `rep_trefi_round_trip_pb` (one rank at 2x
+  committing in turn a set with TREFI 0xFFFFFF and a window of 1,023 cycles
+  and a set at the rule's least TREFI, each load of the second inside a
+  window of the first) and `credit_commit_storm` (four ranks for 300,000
+  cycles, about 30 random legal commits of both modes per seed, made after
+  refresh handshakes and inside long windows). They reach a balance of at
+  most 12 and ages of at most 17. The storm's commits keep CREDIT at its
+  reset values, so none lowers POSTPONE_MAX, and no balance in it passed
+  FORCE_LEVEL, so the slot that the end of a hold adds never met a forced
+  rank there.
 - The bounded-balance proofs of the credit timer (`formal/README.rst`) drive
   the timer from a responsive environment that forces by age with no pull-in
-  term, as the rule stood before this revision, so they do not cover the
-  present forcing rule; the sequencer's SVA `a_forced_floor` and the
-  simulations check it.
+  term, as the rule stood before the previous revision, so they do not cover
+  the present forcing rule; the sequencer's SVA `a_forced_floor` and the
+  simulations check it. Their environment commits TREFI and windows, but no
+  window holds refresh back in it and its urgent budget is not scaled to its
+  reduced TREFI, so they do not show that a hold pays the refreshes that the
+  replaced set's windows hold back. The free proof of the credit timer checks
+  the hold, the TREFI in force and the restart exactly, but it reaches no
+  hold's end within its cover depth of 40 cycles, so the restart is covered
+  in simulation only (`c_hold_surplus`).
 - While refresh forces a rank, the arbiter holds back every RFM of that rank,
   class 2 included (section 6.5 of the interface specification). An ACT
   that reaches RAA_MMT in that time stays blocked by the ceiling until the
@@ -382,6 +410,11 @@ counted as a failure.
 - The rank checker leaves out of its blocked-mask check the cycle after a
   commit load of a per-bank rank, in which the mask still shows the old set's
   drain (section 4.3 of the interface specification).
+- The testbench's reference model raises URGENT_LATE in every cycle after an
+  urgent request's 48th waiting cycle, where section 9 of the interface
+  specification raises it once per request. A test that clears ERR_STATUS
+  while the same request still waits would fail wrongly; no test in the list
+  does.
 - The testbench's cycle watchdog cannot end a loop inside one time step;
   only the runner's processor-time limit ends such a run. `crn_tb.fail`
   ends the simulation at the next scheduling point, so a caller that goes on
@@ -423,16 +456,14 @@ counted as a failure.
   the table pipeline at counts below 16; at full scale they did not finish.
   The proofs and their reductions are listed in `formal/README.rst`.
 - Coverage exclusions, each with its reason, are in
-  `dv/coverage/exclusions.txt`. Under the refresh rule of section 8.3 of the
-  interface specification and a scheduler that keeps the urgent rule, the
-  balance stays within 4 * POSTPONE_MAX and every age within the gap limit,
-  except after a commit that lowers TREFI, whose accumulator can then earn a
-  slot a cycle for up to 85 slots (from TREFI 0xFFFFFF to 0x030400): the
-  balance then stays at or below 103 and every age at or below 107
-  (`credit_trefi_drop` reaches 97 and 89). The balance clamp at 127 and the
-  age clamp at 127 in the credit timer are reached only by a scheduler that
-  breaks the urgent rule, for which the specification gives no value, and
-  the 103 and 107 rest on that arithmetic and the runs, not on a proof.
+  `dv/coverage/exclusions.txt`. The balance clamp at -128 in the credit timer
+  is excluded, because the engine presents no refresh far below the pull-in
+  floor whatever the scheduler does. The clamps at 127 of the balance and of
+  the ages are reached only by a scheduler that breaks the urgent rule
+  (section 6.2 of the interface specification), and `credit_clamp_urgent_late`
+  covers them. In Verilator 5.052 a branch of a function that ends in a
+  `return` counted no hits in a small test module, so the balance clamp
+  assigns the function's result instead.
 - The gate-level checks run without timing on typical-corner cell models, one
   test and one seed, without the bound assertions.
 - CI did not fit a 2-core machine in 75 minutes on the revisions before this
@@ -441,9 +472,11 @@ counted as a failure.
   release 1.0. In that run the 64 ms
   tests ended after 45 minutes and the coverage step after 61, and the proofs
   and mutants, side by side, took the last 14 minutes. The 64 ms tests are
-  release checks now, and the scheduler's steps have joined CI. This
-  revision's one 2-core run took 52 min 53 s (section 7), and how much runs
-  scatter has not been measured. The seven engine unit testbenches are still
+  release checks now, and the scheduler's steps have joined CI. The previous
+  revision's one 2-core run took 52 min 53 s (section 7). This revision's
+  2-core run had not ended when it was landed, so whether it still meets the
+  75-minute aim is not known, and how much runs scatter has not been
+  measured. The seven engine unit testbenches are still
   built at the default -Os.
 
 ## 9. Command scheduler
